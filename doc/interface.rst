@@ -1,0 +1,282 @@
+Interface
+=========
+
+``vy_nbldpc`` has one clock, one active-low asynchronous reset and five ports: the
+strobe-page input stream, the decoded output stream, the read request and response
+ports to the channel controller, and an AXI4-Lite register slave. This document
+gives everything that is visible at those ports. The arithmetic and the schedule are
+in ``specification.rst``.
+
+Ports
+-----
+
+=====================  ====  ======  ==============================================
+signal                 dir   width   meaning
+=====================  ====  ======  ==============================================
+``clk_i``              in    1       the only clock, 425 MHz
+``rst_ni``             in    1       asynchronous reset, active low
+``s_axis_tvalid_i``    in    1       input beat valid
+``s_axis_tready_o``    out   1       input beat accepted
+``s_axis_tdata_i``     in    128     128 codeword bits of one strobe page
+``s_axis_tlast_i``     in    1       last beat of a page
+``s_axis_tuser_i``     in    18      page header, constant over a page
+``m_axis_tvalid_o``    out   1       output beat valid
+``m_axis_tready_i``    in    1       output beat accepted
+``m_axis_tdata_o``     out   128     payload or status word
+``m_axis_tlast_o``     out   1       last beat of a packet (the status beat)
+``m_axis_tuser_o``     out   1       set on the status beat
+``rd_req_valid_o``     out   1       read request valid
+``rd_req_ready_i``     in    1       read request accepted
+``rd_req_o``           out   67      read request
+``rd_rsp_valid_i``     in    1       read response valid
+``rd_rsp_ready_o``     out   1       read response accepted
+``rd_rsp_i``           in    10      read response
+``s_axil_*``           --    --      AXI4-Lite slave, 16-bit address, 32-bit data
+``irq_o``              out   1       level interrupt
+=====================  ====  ======  ==============================================
+
+All streams follow the valid/ready rules of AXI4-Stream: a transfer happens in a
+cycle where valid and ready are both high, and a valid output keeps its value until
+it is accepted. The AXI4-Lite slave has the AW, W, B, AR and R channels without
+PROT. WSTRB is ignored and every write updates the whole register.
+
+Strobe pages
+------------
+
+A page carries one sense strobe of a whole codeword: 9,216 bits in 72 beats, with
+TLAST on beat 72. Beat n (0 to 71) carries codeword bits 128n to 128n+127, with bit
+128n+k in TDATA bit k. TUSER is the page header:
+
+=======  ===========  ===========================================================
+bits     field        meaning
+=======  ===========  ===========================================================
+4:0      tag          job tag, 0 to 31
+6:5      step         read step, 0 to 2
+9:7      strobe       strobe index within the read, 0 to 6
+11:10    profile      profile slot, used on step-0 pages
+13:12    last_step    last step the job may use, used on step-0 pages
+17:14    epoch        must equal ``CTRL.epoch``
+=======  ===========  ===========================================================
+
+A read is one page at step 0, three at step 1 and seven at step 2, sent back to back
+in strobe order 0, 1, ... A bit's region index is the number of the read's strobes
+in which it is 1.
+
+A step-0 page whose tag has no live job creates the job, from its first beat, with
+the page's profile and last step. Pages of step 1 and 2 are accepted only for a job
+whose read of that step has been requested and not yet received. Pages whose epoch
+differs from ``CTRL.epoch`` are dropped and counted. Dropped pages are drained, that
+is, every beat is accepted and discarded.
+
+While the block is disabled (``CTRL.enable`` low) or in reset, ``s_axis_tready_o`` is
+low. After the last beat of a read it stays low until the conversion of that read has
+read the whole strobe-count memory, and also while that memory holds a read that
+waits for a free channel page.
+
+Output packets
+--------------
+
+Every job produces exactly one packet. A job that ends after a decode (success, or
+failure at its last allowed step) gets 2K payload beats, followed by the status beat.
+Every other job gets the status beat alone. K is 36 minus the number of rows of the
+job's profile (64 beats for the default profile). Payload beat n carries decided
+symbols 32n to 32n+31, with symbol 32n+k in TDATA bits 4k+3 to 4k. The status beat
+has TUSER and TLAST set:
+
+=======  ==============  ========================================================
+bits     field           meaning
+=======  ==============  ========================================================
+4:0      tag             job tag
+10:8     outcome         0 SUCCESS, 1 FAIL, 2 ABORTED, 3 TIMEOUT, 4 READ_ERROR,
+                         5 INPUT_ERROR, 6 BAD_PROFILE
+13:12    step            step of the last read of the job (0 for BAD_PROFILE)
+21:16    iterations      iterations of the final decode, 0 without payload
+43:32    corrected       symbols of the final decision that differ from the channel
+                         hard decision, 0 without payload
+49:48    profile         the job's profile
+others   --              zero
+=======  ==============  ========================================================
+
+Packets are never interleaved. A status-only packet is presented only while no
+decode packet is pending, so with ready held high it never delays a decode packet.
+The tag of a job is free again once its status beat has been accepted.
+
+Read requests and responses
+---------------------------
+
+When a decode fails below the job's last allowed step, a request for the next step
+is queued. A request carries the tag, the step, the epoch and that step's abstract
+strobe offset indices from ``OFS_STEP1`` or ``OFS_STEP2``:
+
+=======  ===========  ======================================================
+bits     field        meaning
+=======  ===========  ======================================================
+4:0      tag          job tag
+6:5      step         requested step, 1 or 2
+10:7     epoch        ``CTRL.epoch``
+66:11    offset       strobe offset k in bits 11+8k to 18+8k, unused ones zero
+=======  ===========  ======================================================
+
+The controller answers each request with the pages of the read on the input stream
+and then one response:
+
+=======  ===========  ======================================================
+bits     field        meaning
+=======  ===========  ======================================================
+4:0      tag          job tag
+5        error        1 for a read error
+9:6      epoch        epoch of the request
+=======  ===========  ======================================================
+
+A read is complete when its last page is accepted, and the response only closes the
+request. A request stays outstanding until its response arrives, even when its job
+has ended, and the next request for the same tag is held back until then. Responses
+for a tag with no outstanding request, or with another epoch, are dropped and
+counted. ``rd_rsp_ready_o`` is high whenever the block is out of reset.
+
+Job outcomes
+------------
+
+==================================================  =============================
+case                                                outcome
+==================================================  =============================
+decode with a zero syndrome                         SUCCESS with payload
+decode fails at the job's last allowed step          FAIL with payload
+step-0 page naming a profile that is not valid       BAD_PROFILE, page drained
+step-0 page for a tag that is live                   page dropped, interrupt
+                                                     PROTO_ERR, live job unaffected
+page of other than 72 beats, a strobe out of        INPUT_ERROR, read abandoned,
+order, or a header change inside a page              page drained
+page that starts while another read is               the old job ends INPUT_ERROR
+incomplete, with another tag or step                 and the new page is taken as
+                                                     a page of its own
+error response while the read is incomplete          READ_ERROR, partial read
+                                                     abandoned
+error response after the read is complete           counted, the job goes on
+read timer expires                                  TIMEOUT, partial read
+                                                     abandoned
+abort of a job                                      ABORTED, see below
+==================================================  =============================
+
+A page that starts while another read is still incomplete ends that read's job with
+INPUT_ERROR, and is then treated as the first page of a read of its own. A wrong
+page length ends the job at the TLAST that shows it.
+
+Abort. Writing ``ABORT`` marks a job. A job that waits for a read ends at once. A job
+whose read is loading or converting, or whose page waits for the core, ends once its
+data is discarded. A job in decode stops at the next iteration end. The decode's end
+decision wins over an abort in the same cycle or later only if it finishes the job
+(success, or failure at the last allowed step). A failed decode that would request
+another read keeps the abort mark and ends ABORTED instead of queuing the request.
+
+Timers. ``READ_TIMEOUT`` limits each read from the queuing of its request until its
+last page is accepted. This timer is frozen while ``s_axis_tready_o`` is low and while
+the input carries a page of another read. ``WAIT_LIMIT`` limits the same interval, and
+for step 0 the interval from job creation to the last page, and it is never frozen.
+Either expiry ends the job TIMEOUT. A response arriving in the cycle of the expiry
+wins. A value of 0 disables a timer.
+
+Reset
+-----
+
+While ``rst_ni`` is low, every ready and valid output is low. Reset clears all jobs,
+all outstanding requests, counters, interrupt state, the profile valid bits and the
+register file to the reset values below. The RAM contents, including the profile
+tables, are not cleared and nothing relies on them. Because the channel controller
+is not reset with the block, firmware writes a new ``CTRL.epoch`` after each reset and
+before it sets ``CTRL.enable``, and pages or responses of the old epoch are dropped.
+Every port accepts a transfer in the first cycle after reset ends, subject to the
+rules above (the input stream only once ``CTRL.enable`` is set).
+
+Registers
+---------
+
+Every register is 32 bits at a word address. Reads of unmapped addresses return 0
+with DECERR, and writes to them are ignored with DECERR. Fields not listed read 0.
+
+============  ================  ====  =============================================
+address       name              type  fields
+============  ================  ====  =============================================
+0x000         ID                RO    0x5659_0100
+0x004         CTRL              RW    [0] enable, [11:8] epoch
+0x008         STATUS            RO    [0] decode busy, [13:8] live jobs
+0x00C         IRQ_STATUS        W1C   [0] PACKET, [1] PROTO_ERR, [2] COMMIT_DONE,
+                                      [3] COMMIT_ERR
+0x010         IRQ_ENABLE        RW    same bits
+0x014         GAMMA             RW    [5:0] gamma_ch, [13:8] gamma_c2v
+0x018         ITER_MAX          RW    [5:0] step 0, [13:8] step 1, [21:16] step 2
+0x01C         READ_TIMEOUT      RW    cycles, 0 disables
+0x020         WAIT_LIMIT        RW    cycles, 0 disables
+0x024         ABORT             WO    [4:0] tag, [8] all jobs
+0x028         OFS_STEP1         RW    offsets 0 to 2 in bytes 0 to 2
+0x02C         OFS_STEP2_LO      RW    offsets 0 to 3 in bytes 0 to 3
+0x030         OFS_STEP2_HI      RW    offsets 4 to 6 in bytes 0 to 2
+0x040         LLR_STEP0         RW    regions 0 and 1 in bits [5:0] and [13:8]
+0x044         LLR_STEP1         RW    regions 0 to 3, region k in bits 8k+5 to 8k
+0x048         LLR_STEP2_LO      RW    regions 0 to 3, as LLR_STEP1
+0x04C         LLR_STEP2_HI      RW    regions 4 to 7, as LLR_STEP1
+0x060         CNT_PAGE_DROP     RO    pages dropped
+0x064         CNT_RSP_DROP      RO    responses dropped
+0x068         CNT_RSP_LATE      RO    error responses after a complete read
+0x06C         CNT_DECODE        RO    decodes started
+0x070         CNT_PROTO_ERR     RO    step-0 pages with a live tag
+0x074         CNT_TIMEOUT       RO    jobs ended by a timer
+0x100+0x20p   PROF_ROWS(p)      RW    [3:0] rows m
+0x104+0x20p   PROF_COMMIT(p)    WO    [0] commit
+0x108+0x20p   PROF_STATUS(p)    RO    [0] valid, [1] committing, [7:4] error,
+                                      [13:8] live jobs
+0x10C+0x20p   PROF_TIMING(p)    RO    [15:0] T_iter, [31:16] T_conv+T_head+T_tail
+0x1000+...    PROF_ENTRY(p,r,e) RW    at 0x1000 + 0x400p + 0x80r + 4e (e < 18):
+                                      [5:0] column, [11:6] shift, [15:12] coef
+0x107C+...    PROF_DEG(p,r)     RW    at 0x107C + 0x400p + 0x80r: [4:0] degree
+============  ================  ====  =============================================
+
+Reset values: CTRL 0, GAMMA gamma_ch = 8 and gamma_c2v = 8, ITER_MAX 10 for every
+step, timers 0, offsets 0, LLR_STEP0 (+16, -16), LLR_STEP1 (+24, +8, -8, -24),
+LLR_STEP2 (+28, +20, +12, +4, -4, -12, -20, -28), IRQ_ENABLE 0, counters 0. Counters
+saturate at 2^32 - 1 and are cleared by reset only. ``irq_o`` is the OR of
+``IRQ_STATUS & IRQ_ENABLE``.
+
+Profiles
+~~~~~~~~
+
+Firmware writes ``PROF_ROWS``, the degrees and the entries of a profile, then writes
+``PROF_COMMIT``. Any accepted write to ``PROF_ROWS``, ``PROF_DEG`` or ``PROF_ENTRY`` of
+profile p clears its valid bit. A write or commit to a profile that a live job
+references, or that is committing, gets SLVERR and changes nothing. A commit while
+another profile is committing gets SLVERR. A job references its profile from its
+creation until its status beat is accepted. When a job creation and a write to the
+same profile fall in the same cycle, the creation is taken first and the write gets
+SLVERR.
+
+The commit checks the profile and computes its stall pattern and T_iter. It takes at
+most 20,000 cycles. On success the profile becomes valid, ``PROF_TIMING`` is updated
+and COMMIT_DONE is raised. On failure the profile stays invalid, the error code is
+kept in ``PROF_STATUS`` and COMMIT_ERR is raised:
+
+====  ===================================================
+code  meaning
+====  ===================================================
+1     rows outside 2 to 8
+2     a degree outside 2 to 18
+3     a column above 35
+4     a column twice in one row
+5     a column used by no row
+6     a zero coefficient
+====  ===================================================
+
+Simultaneous requests
+~~~~~~~~~~~~~~~~~~~~~
+
+=======================================================  ===========================
+requests                                                 outcome
+=======================================================  ===========================
+AXI4-Lite read and write to the same register in the     the read returns the old
+same cycle                                               value
+write to a profile and a job creation naming it          creation first, SLVERR
+abort and the decode's end decision in the same cycle    end decision first when it
+                                                         finishes the job
+read timer expiry and the read's response                response first
+status-only and decode packet ready together             decode packet first
+two events on one counter                                both counted
+=======================================================  ===========================

@@ -1,0 +1,129 @@
+Microarchitecture
+=================
+
+The decode core is one schedule and five fixed pipelines. ``vy_sched`` emits an
+issue stream and a retire stream of edge slots. ``vy_mem``, ``vy_vnp``, ``vy_cnp`` and
+``vy_synd`` act on those events at fixed offsets and never wait on a handshake during
+a decode. Around the core, ``vy_ingest`` turns strobe pages into channel lists,
+``vy_rrc`` keeps the 32 jobs and the read requests, and ``vy_regs`` holds the
+configuration and the profile tables.
+
+.. code-block:: none
+
+            s_axis                                                m_axis
+              |                                                     ^
+         +----v-----+  channel lists  +-------+                +----+----+
+         | vy_ingest|---------------->| vy_mem|<---------------| vy_synd |
+         +----+-----+                 +---+---+   decisions    +----^----+
+              | ready queue               | lane order              | retire,
+         +----v-----+  issue/retire   +---v---+   V2C   +-------+   | syndrome
+         | vy_sched |---------------->| vy_vnp|-------->| vy_cnp|   |
+         +----+-----+                 +---^---+<--------+-------+   |
+              |          end decision     |      C2V                |
+              +-------------------------------------------------- --+
+         +----------+  jobs, requests   +---------+
+         |  vy_rrc  |<----------------->| vy_regs |<---- s_axil
+         +----------+  rd_req / rd_rsp  +---------+
+
+Streams
+-------
+
+Both streams carry an ``edge_t`` per cycle with a valid bit. Slot (e, g) of a layer
+issued from cycle t_L has its issue event at ``t = t_L + 4e + g`` and its retire event
+at ``R = t_L + 8(d - 1) - 4e + g + 21``. The fields are:
+
+================  =============================================================
+field             meaning
+================  =============================================================
+col, win, grp     block column, window start ``(16 grp + shift) mod 64``, group
+edge_idx, deg     edge position e in the row and the row degree d
+layer, coef       base row and edge coefficient
+lpar              layer count of the decode mod 2 (layer 0 of iteration 1 is 0)
+first_touch       the row is the column's first touch in layer order
+last_touch        the row is the column's last touch in layer order
+iter_first        iteration 1 of the decode
+iter_last_edge    issue: slot (d-1, 3) of row m-1; retire: slot (0, 3) of row m-1
+dpar              decision parity of the iteration
+cpage             channel page of the decode
+slot              issued-slot counter mod 192, names the V2C hold word
+c2v_addr          ``4 (18 layer + e) + grp``, the lane-local C2V word
+================  =============================================================
+
+``ret_rows`` comes with every retire event whose ``last_touch`` is set. It lists every
+row that holds the column with its shift and coefficient, for the syndrome.
+
+Pipeline offsets
+----------------
+
+=====================================  ============  ===========================
+event                                  cycle         unit
+=====================================  ============  ===========================
+issue event                            t             vy_sched output register
+posterior, channel, C2V read address   t + 1         vy_mem
+lane-order read data, ``rd_*``          t + 4         vy_mem output
+V2C list at the check node, ``v2c_*``   t + 11        vy_vnp output
+retire event, C2V_new, ``c2v_o``         R             vy_sched, vy_cnp outputs
+posterior and decisions, ``upd_*``      R + 5         vy_vnp output
+posterior and C2V write                R + 7 = W     vy_mem
+syndrome result of the iteration       R_last + 11   vy_synd
+end decision, squash                   R_last + 12   vy_sched
+first output beat                      R_last + 14   vy_synd
+=====================================  ============  ===========================
+
+``R_last`` is the retire event with ``iter_last_edge`` set. With these offsets the retire
+constant D of the specification is 21 + 5 + 2 = 28. The check node sees slot (e, g)
+at ``a = t + 11`` and must present ``C_e`` of group g at R, which is ``a + 10`` for the
+last edge and ``a + 8(d - 1 - e) + 10`` in general.
+
+Lane k of a window holds symbol ``(win + k) mod 64``. Memories are banked by
+``symbol mod 16``: bank b holds symbol v of column c at word ``4c + floor(v / 16)``,
+so a window reads every bank once from one of two adjacent words, and the rotator
+turns bank order into lane order. C2V and V2C words are lane-local.
+
+Squash
+------
+
+At the end decision Y, ``vy_sched`` drops both stream valids and raises ``squash_o``
+for one cycle. Every unit then discards every operation in flight that came from an
+earlier stream event: nothing it carries is written, counted or forwarded. The next
+decode's first stream event is at least 3 cycles later. Posterior, C2V and decision
+words written by the speculative iteration before Y are never read again, because
+the next decode reads channel lists at first touches and treats C2V as empty in
+iteration 1.
+
+Check node
+----------
+
+Each lane of ``vy_cnp`` has a forward, a backward and a merge ECN of exactly four
+stages, so the four groups interleave through the forward and backward
+recurrences. V2C lists and forward results are kept per layer parity (``lpar``) in
+lane-local buffers of 72 words. Stall rule 3 guarantees that a layer's backward and
+merge work starts only after the layer before has finished its own, and that issue of
+layer L+2 starts after the last merge of layer L.
+
+The ECN merges by symbol. For output symbol s, each row i of the 6 x 6 sum grid
+holds at most one sum with symbol s, at column j where ``B.sym[j] = A.sym[i] xor s``,
+so the merged value is the minimum of at most six one-hot selected sums. The shared
+``vy_sel6of16`` selector then picks the best six. Its two stages are the compare
+matrix and the rank-and-select.
+
+Syndrome and output
+-------------------
+
+``vy_synd`` keeps two decision copies, two syndrome accumulator sets and two
+corrected counts, indexed by ``dpar``. The parity runs on across decodes: the next
+decode starts on the parity of the squashed iteration, so it never writes the copy
+that holds the previous result. At a last-touch write, the 16 new decisions are
+multiplied by the coefficient of every row in ``ret_rows``, rotated by the difference of
+shifts and XORed into that row's checks. The channel hard decisions are captured
+from the first-touch reads of iteration 1. At the end decision the copy of the final
+iteration moves to the output buffer, which streams 2K payload beats and then the
+status beat.
+
+Jobs
+----
+
+Each job has one holder of its data at a time: ``vy_ingest`` while its read loads and
+converts, ``vy_sched`` while the page waits in the ready queue, the core during
+decode and ``vy_synd`` from the end decision. ``vy_rrc`` ends a job only when its
+holder has released its data, and reports the status-only outcomes to ``vy_synd``.
