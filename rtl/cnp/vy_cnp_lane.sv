@@ -1,0 +1,193 @@
+// One check-node lane. V2C lists are turned into the check domain on entry and
+// run through a forward ECN loop, while the V2C lists and forward results of each
+// layer parity are kept in two buffers. When the last edge of a group arrives, a
+// backward ECN loop and a merge ECN walk the edges back down, and every C2V list is
+// divided by its edge coefficient and delayed to its retire cycle.
+module vy_cnp_lane
+  import vy_pkg::*;
+#(
+  parameter int unsigned BufAw = 8,
+  parameter int unsigned OutStages = 9
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Entry
+  input logic  in_valid_i,
+  input gf_t   in_coef_i,
+  input list_t v2c_i,
+
+  // Forward loop and buffer writes
+  input logic             fwd_valid_i,
+  input logic             fwd_from_v2c_i,
+  input logic             v2c_we_i,
+  input logic [BufAw-1:0] v2c_waddr_i,
+  input logic             fwd_we_i,
+  input logic [BufAw-1:0] fwd_waddr_i,
+
+  // Backward loop and merge
+  input logic             buf_re_i,
+  input logic [BufAw-1:0] v2c_raddr_i,
+  input logic [BufAw-1:0] fwd_raddr_i,
+  input logic             bwd_first_i,
+  input logic             bwd_valid_i,
+
+  // Exit
+  input  logic  out_valid_i,
+  input  logic  out_from_fwd_i,
+  input  logic  out_from_last_i,
+  input  gf_t   out_coef_i,
+  output list_t c2v_o
+);
+
+  `include "vy_assert.svh"
+
+  localparam int unsigned EcnStages = 4;
+  localparam int unsigned BufWords = 2 * MaxDeg * Groups;
+
+  function automatic list_t scale(input list_t list, input gf_t coef);
+    list_t result;
+    result = list;
+    for (int k = 0; k < Nm; k++) begin
+      result.sym[k] = vy_gf_pkg::gf_mul(list.sym[k], coef);
+    end
+    return result;
+  endfunction
+
+  // Entry multiply
+  list_t v2c_q;
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      v2c_q <= scale(v2c_i, in_coef_i);
+    end
+  end
+
+  // V2C delay, gives F_0 = V_0 to the forward stream
+  list_t [EcnStages-1:0] v2c_delay_q;
+
+  always_ff @(posedge clk_i) begin
+    v2c_delay_q <= {v2c_delay_q[EcnStages-2:0], v2c_q};
+  end
+
+  // Forward loop
+  list_t fwd_result;
+  list_t fwd_stream;
+  logic  fwd_result_valid;
+
+  assign fwd_stream = fwd_from_v2c_i ? v2c_delay_q[EcnStages-1] : fwd_result;
+
+  vy_ecn u_fwd_ecn (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(fwd_valid_i),
+    .a_i    (fwd_stream),
+    .b_i    (v2c_q),
+    .valid_o(fwd_result_valid),
+    .c_o    (fwd_result)
+  );
+
+  // Buffers, one half per layer parity
+  list_t v2c_rdata;
+  list_t fwd_rdata;
+
+  vy_ram_1r1w #(
+    .Words(BufWords),
+    .Width(ListW)
+  ) u_v2c_buf (
+    .clk_i  (clk_i),
+    .we_i   (v2c_we_i),
+    .waddr_i(v2c_waddr_i),
+    .wdata_i(v2c_q),
+    .re_i   (buf_re_i),
+    .raddr_i(v2c_raddr_i),
+    .rdata_o(v2c_rdata)
+  );
+
+  vy_ram_1r1w #(
+    .Words(BufWords),
+    .Width(ListW)
+  ) u_fwd_buf (
+    .clk_i  (clk_i),
+    .we_i   (fwd_we_i),
+    .waddr_i(fwd_waddr_i),
+    .wdata_i(fwd_stream),
+    .re_i   (buf_re_i),
+    .raddr_i(fwd_raddr_i),
+    .rdata_o(fwd_rdata)
+  );
+
+  // Backward loop, B_{d-1} = V_{d-1} comes straight from the entry register
+  list_t bwd_result;
+  list_t bwd_stream;
+  logic  bwd_result_valid;
+
+  assign bwd_stream = bwd_first_i ? v2c_q : bwd_result;
+
+  vy_ecn u_bwd_ecn (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(bwd_valid_i),
+    .a_i    (bwd_stream),
+    .b_i    (v2c_rdata),
+    .valid_o(bwd_result_valid),
+    .c_o    (bwd_result)
+  );
+
+  // Merge
+  list_t merge_result;
+  logic  merge_result_valid;
+
+  vy_ecn u_merge_ecn (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(bwd_valid_i),
+    .a_i    (fwd_rdata),
+    .b_i    (bwd_stream),
+    .valid_o(merge_result_valid),
+    .c_o    (merge_result)
+  );
+
+  // C_0 = B_1 waits as long as a merge would
+  list_t [EcnStages-1:0] last_delay_q;
+
+  always_ff @(posedge clk_i) begin
+    last_delay_q <= {last_delay_q[EcnStages-2:0], bwd_stream};
+  end
+
+  // Exit divide and delay to the retire cycle
+  list_t                 c2v;
+  list_t [OutStages-1:0] out_q;
+
+  always_comb begin
+    if (out_from_fwd_i) begin
+      c2v = fwd_stream;
+    end else if (out_from_last_i) begin
+      c2v = last_delay_q[EcnStages-1];
+    end else begin
+      c2v = merge_result;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid_i) begin
+      out_q[0] <= scale(c2v, out_coef_i);
+    end
+    for (int k = 1; k < OutStages; k++) begin
+      out_q[k] <= out_q[k-1];
+    end
+  end
+
+  assign c2v_o = out_q[OutStages-1];
+
+  // Checks
+  `VY_ASSERT(a_fwd_result_ready, fwd_valid_i && !fwd_from_v2c_i |-> fwd_result_valid)
+  `VY_ASSERT(a_bwd_result_ready, bwd_valid_i && !bwd_first_i |-> bwd_result_valid)
+  `VY_ASSERT(a_merge_ready,
+             out_valid_i && !out_from_fwd_i && !out_from_last_i |-> merge_result_valid)
+  `VY_ASSERT(a_one_source, !(out_from_fwd_i && out_from_last_i))
+  `VY_ASSERT(a_buf_order, !(v2c_we_i && buf_re_i && v2c_waddr_i == v2c_raddr_i))
+  `VY_ASSERT(a_fwd_buf_order, !(fwd_we_i && buf_re_i && fwd_waddr_i == fwd_raddr_i))
+  `VY_ASSERT_INIT(a_buf_fits, BufWords <= (1 << BufAw))
+
+endmodule
