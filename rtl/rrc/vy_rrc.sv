@@ -1,0 +1,524 @@
+// Job contexts, read requests and responses. Each of the 32 tags follows a job
+// from creation through its reads and decodes until its packet has left, and all
+// events that touch a job in one cycle are applied to it in a fixed order. Read
+// requests and status-only completions wait in per-tag pending bits and are
+// handed out lowest tag first through registered valid/ready outputs.
+module vy_rrc
+  import vy_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input cfg_t cfg_i,
+
+  input  ingest_ev_t                          ingest_ev_i,
+  input  logic                                conv_release_i,
+  input  logic       [   TagW-1:0]            conv_release_tag_i,
+  input  logic                                in_stall_i,
+  input  logic                                in_busy_i,
+  input  logic       [   TagW-1:0]            in_tag_i,
+  output logic                                timeout_o,
+  output logic       [   TagW-1:0]            timeout_tag_o,
+  output logic       [NumTags-1:0]            job_live_o,
+  output logic       [NumTags-1:0]            job_expect_o,
+  output logic       [NumTags-1:0][StepW-1:0] job_step_o,
+  output logic       [NumTags-1:0]            job_abort_o,
+
+  input  logic                   dec_start_i,
+  input  logic     [   TagW-1:0] dec_start_tag_i,
+  input  logic                   dec_end_valid_i,
+  input  dec_end_t               dec_end_i,
+  input  logic                   wait_release_i,
+  input  logic     [   TagW-1:0] wait_release_tag_i,
+  output logic     [NumTags-1:0] abort_mark_o,
+
+  input logic            abort_valid_i,
+  input logic            abort_all_i,
+  input logic [TagW-1:0] abort_tag_i,
+
+  output logic                 job_release_o,
+  output logic [    ProfW-1:0] job_release_prof_o,
+  output logic [NumEvents-1:0] event_o,
+  output logic [       TagW:0] live_jobs_o,
+
+  output logic    rd_req_valid_o,
+  input  logic    rd_req_ready_i,
+  output rd_req_t rd_req_o,
+  input  logic    rd_rsp_valid_i,
+  output logic    rd_rsp_ready_o,
+  input  rd_rsp_t rd_rsp_i,
+
+  output logic                    so_valid_o,
+  input  logic                    so_ready_i,
+  output status_only_t            so_o,
+  input  logic                    pkt_done_i,
+  input  logic         [TagW-1:0] pkt_done_tag_i
+);
+
+  `include "vy_assert.svh"
+
+  // verilator lint_off SYNCASYNCNET  // rst_ni also disables the assertions, that use is not a flop
+
+  localparam int unsigned TimerW = 32;
+  localparam int unsigned Step1Strobes = 3;
+  localparam int unsigned LiveW = TagW + 1;
+
+  typedef enum logic [2:0] {
+    JobFree,
+    JobWait,
+    JobLoad,
+    JobHeld,
+    JobDecode,
+    JobEnd
+  } job_state_e;
+
+  // Job contexts
+  job_state_e   [NumTags-1:0]             state_q;
+  job_state_e   [NumTags-1:0]             state_d;
+  logic         [NumTags-1:0][ StepW-1:0] step_q;
+  logic         [NumTags-1:0][ StepW-1:0] step_d;
+  logic         [NumTags-1:0][ StepW-1:0] last_q;
+  logic         [NumTags-1:0][ StepW-1:0] last_d;
+  logic         [NumTags-1:0][ ProfW-1:0] prof_q;
+  logic         [NumTags-1:0][ ProfW-1:0] prof_d;
+  logic         [NumTags-1:0]             mark_q;
+  logic         [NumTags-1:0]             mark_d;
+  outcome_e     [NumTags-1:0]             outcome_q;
+  outcome_e     [NumTags-1:0]             outcome_d;
+  logic         [NumTags-1:0]             so_pend_q;
+  logic         [NumTags-1:0]             so_pend_d;
+  logic         [NumTags-1:0]             req_pend_q;
+  logic         [NumTags-1:0]             req_pend_d;
+  logic         [NumTags-1:0]             sent_q;
+  logic         [NumTags-1:0]             sent_d;
+  logic         [NumTags-1:0][TimerW-1:0] read_timer_q;
+  logic         [NumTags-1:0][TimerW-1:0] read_timer_d;
+  logic         [NumTags-1:0][TimerW-1:0] wait_timer_q;
+  logic         [NumTags-1:0][TimerW-1:0] wait_timer_d;
+
+  // Outstanding requests, kept past the end of their job
+  logic         [NumTags-1:0]             out_q;
+  logic         [NumTags-1:0]             out_d;
+  logic         [NumTags-1:0][EpochW-1:0] out_epoch_q;
+  logic         [NumTags-1:0][EpochW-1:0] out_epoch_d;
+  logic         [NumTags-1:0]             out_cur_q;
+  logic         [NumTags-1:0]             out_cur_d;
+  logic         [NumTags-1:0]             out_done_q;
+  logic         [NumTags-1:0]             out_done_d;
+
+  // Output registers
+  logic                                   req_valid_q;
+  logic                                   req_valid_d;
+  rd_req_t                                req_q;
+  rd_req_t                                req_d;
+  logic                                   req_cur_q;
+  logic                                   req_cur_d;
+  logic                                   so_valid_q;
+  logic                                   so_valid_d;
+  status_only_t                           so_q;
+  status_only_t                           so_d;
+  logic         [  LiveW-1:0]             live_q;
+  logic         [  LiveW-1:0]             live_d;
+
+  // Response classification
+  logic                                   rsp_match;
+  logic                                   rsp_close;
+  logic                                   rsp_err;
+
+  assign rd_rsp_ready_o = rst_ni;
+  assign rsp_match = out_q[rd_rsp_i.tag] && (rd_rsp_i.epoch == out_epoch_q[rd_rsp_i.tag]);
+  assign rsp_close = rd_rsp_valid_i && rsp_match;
+  assign rsp_err = rsp_close && rd_rsp_i.error;
+
+  // Timer expiry, one job per cycle and none while an error response needs the abandon port
+  logic [NumTags-1:0] expired;
+  logic               expire_valid;
+  logic [   TagW-1:0] expire_tag;
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      expired[t] = ((state_q[t] == JobWait) || (state_q[t] == JobLoad)) &&
+          (((cfg_i.wait_limit != '0) && (wait_timer_q[t] >= cfg_i.wait_limit)) ||
+           ((step_q[t] != '0) && (cfg_i.read_timeout != '0) &&
+            (read_timer_q[t] >= cfg_i.read_timeout)));
+    end
+    expire_valid = 1'b0;
+    expire_tag   = '0;
+    for (int t = NumTags - 1; t >= 0; t--) begin
+      if (expired[t]) begin
+        expire_valid = 1'b1;
+        expire_tag   = TagW'(t);
+      end
+    end
+    if (rsp_err) begin
+      expire_valid = 1'b0;
+    end
+  end
+
+  // Next request and next status-only completion, lowest tag first
+  logic            req_load;
+  logic [TagW-1:0] req_tag;
+  logic            so_load;
+  logic [TagW-1:0] so_tag;
+
+  always_comb begin
+    req_load = 1'b0;
+    req_tag  = '0;
+    so_load  = 1'b0;
+    so_tag   = '0;
+    for (int t = NumTags - 1; t >= 0; t--) begin
+      if (req_pend_q[t] && !out_q[t] && !(req_valid_q && (req_q.tag == TagW'(t)))) begin
+        req_load = 1'b1;
+        req_tag  = TagW'(t);
+      end
+      if (so_pend_q[t]) begin
+        so_load = 1'b1;
+        so_tag  = TagW'(t);
+      end
+    end
+    req_load = req_load && (!req_valid_q || rd_req_ready_i);
+    so_load  = so_load && (!so_valid_q || so_ready_i);
+  end
+
+  // Job events in order: creation, input side, holders, abort, end decision,
+  // response, timer, request handshake, packet done
+  logic rsp_late;
+  logic timeout_event;
+
+  always_comb begin
+    state_d            = state_q;
+    step_d             = step_q;
+    last_d             = last_q;
+    prof_d             = prof_q;
+    mark_d             = mark_q;
+    outcome_d          = outcome_q;
+    so_pend_d          = so_pend_q;
+    req_pend_d         = req_pend_q;
+    sent_d             = sent_q;
+    read_timer_d       = read_timer_q;
+    wait_timer_d       = wait_timer_q;
+    out_d              = out_q;
+    out_epoch_d        = out_epoch_q;
+    out_cur_d          = out_cur_q;
+    out_done_d         = out_done_q;
+    req_cur_d          = req_cur_q;
+    live_d             = live_q;
+
+    timeout_o          = 1'b0;
+    timeout_tag_o      = '0;
+    timeout_event      = 1'b0;
+    rsp_late           = 1'b0;
+    job_release_o      = 1'b0;
+    job_release_prof_o = '0;
+
+    for (int t = 0; t < NumTags; t++) begin
+      logic       ended;
+      outcome_e   end_outcome;
+      logic       restart;
+      logic       abandon;
+      job_state_e st;
+
+      ended       = 1'b0;
+      end_outcome = OutAborted;
+      restart     = 1'b0;
+      abandon     = 1'b0;
+      st          = state_q[t];
+
+      // Creation, a failed step-0 page ends the new job at once
+      if (ingest_ev_i.create && (ingest_ev_i.tag == TagW'(t))) begin
+        st        = JobLoad;
+        step_d[t] = '0;
+        last_d[t] = ingest_ev_i.last_step;
+        prof_d[t] = ingest_ev_i.profile;
+        mark_d[t] = 1'b0;
+        restart   = 1'b1;
+        if (ingest_ev_i.bad_profile) begin
+          ended       = 1'b1;
+          end_outcome = OutBadProfile;
+        end else if (ingest_ev_i.input_error) begin
+          ended       = 1'b1;
+          end_outcome = OutInputError;
+        end
+      end
+
+      // Input side
+      if (ingest_ev_i.tag == TagW'(t)) begin
+        if (ingest_ev_i.read_start && (st == JobWait)) begin
+          st = JobLoad;
+        end
+        if (ingest_ev_i.read_done && (st == JobLoad)) begin
+          st = JobHeld;
+          if (out_q[t] && out_cur_q[t]) begin
+            out_done_d[t] = 1'b1;
+          end
+        end
+        if (ingest_ev_i.input_error && !ingest_ev_i.create &&
+            ((st == JobWait) || (st == JobLoad))) begin
+          ended       = 1'b1;
+          end_outcome = OutInputError;
+        end
+      end
+
+      // Holders give the data back
+      if (!ended && conv_release_i && (conv_release_tag_i == TagW'(t)) &&
+          ((st == JobLoad) || (st == JobHeld))) begin
+        ended       = 1'b1;
+        end_outcome = OutAborted;
+      end
+      if (!ended && wait_release_i && (wait_release_tag_i == TagW'(t)) && (st == JobHeld)) begin
+        ended       = 1'b1;
+        end_outcome = OutAborted;
+      end
+      if (!ended && dec_start_i && (dec_start_tag_i == TagW'(t)) && (st == JobHeld)) begin
+        st = JobDecode;
+      end
+
+      // Abort, a job that only waits for a read ends now
+      if (!ended && abort_valid_i && (abort_all_i || (abort_tag_i == TagW'(t))) &&
+          (state_q[t] != JobFree)) begin
+        if (st == JobWait) begin
+          ended       = 1'b1;
+          end_outcome = OutAborted;
+        end else if (st != JobEnd) begin
+          mark_d[t] = 1'b1;
+        end
+      end
+
+      // End decision of a decode
+      if (!ended && dec_end_valid_i && (dec_end_i.tag == TagW'(t)) && (st == JobDecode)) begin
+        if (dec_end_i.emit) begin
+          st = JobEnd;
+        end else if (dec_end_i.aborted || mark_d[t]) begin
+          ended       = 1'b1;
+          end_outcome = OutAborted;
+        end else begin
+          st            = JobWait;
+          step_d[t]     = step_q[t] + 1'b1;
+          req_pend_d[t] = 1'b1;
+          sent_d[t]     = 1'b0;
+          restart       = 1'b1;
+        end
+      end
+
+      // Read response, an error before the read is complete ends the job
+      if (rsp_close && (rd_rsp_i.tag == TagW'(t))) begin
+        out_d[t] = 1'b0;
+        if (rd_rsp_i.error && out_cur_q[t]) begin
+          if (!ended && !out_done_d[t] && ((st == JobWait) || (st == JobLoad))) begin
+            ended       = 1'b1;
+            end_outcome = OutReadError;
+            abandon     = (st == JobLoad);
+          end else if (out_done_d[t]) begin
+            rsp_late = 1'b1;
+          end
+        end
+      end
+
+      // Timers
+      if (!ended && expire_valid && (expire_tag == TagW'(t)) &&
+          ((st == JobWait) || (st == JobLoad))) begin
+        ended         = 1'b1;
+        end_outcome   = OutTimeout;
+        abandon       = (st == JobLoad);
+        timeout_event = 1'b1;
+      end
+
+      if (ended) begin
+        st            = JobEnd;
+        outcome_d[t]  = end_outcome;
+        so_pend_d[t]  = 1'b1;
+        req_pend_d[t] = 1'b0;
+        sent_d[t]     = 1'b0;
+        out_cur_d[t]  = 1'b0;
+        if (req_valid_q && (req_q.tag == TagW'(t))) begin
+          req_cur_d = 1'b0;
+        end
+      end
+      if (abandon) begin
+        timeout_o     = 1'b1;
+        timeout_tag_o = TagW'(t);
+      end
+
+      // Request accepted by the channel controller
+      if (req_valid_q && rd_req_ready_i && (req_q.tag == TagW'(t))) begin
+        out_d[t]       = 1'b1;
+        out_epoch_d[t] = req_q.epoch;
+        out_cur_d[t]   = req_cur_d && (st == JobWait);
+        out_done_d[t]  = 1'b0;
+        sent_d[t]      = req_cur_d && (st == JobWait);
+      end
+      if (req_load && (req_tag == TagW'(t))) begin
+        req_pend_d[t] = 1'b0;
+      end
+      if (so_load && (so_tag == TagW'(t))) begin
+        so_pend_d[t] = 1'b0;
+      end
+
+      // Packet left, the tag is free again
+      if (pkt_done_i && (pkt_done_tag_i == TagW'(t)) && (st == JobEnd)) begin
+        st                 = JobFree;
+        mark_d[t]          = 1'b0;
+        job_release_o      = 1'b1;
+        job_release_prof_o = prof_q[t];
+      end
+
+      // Read timer frozen while the input stalls or carries another read
+      if (restart) begin
+        read_timer_d[t] = '0;
+        wait_timer_d[t] = '0;
+      end else if ((state_q[t] == JobWait) || (state_q[t] == JobLoad)) begin
+        if (wait_timer_q[t] != '1) begin
+          wait_timer_d[t] = wait_timer_q[t] + 1'b1;
+        end
+        if (!in_stall_i && !(in_busy_i && (in_tag_i != TagW'(t))) && (read_timer_q[t] != '1)) begin
+          read_timer_d[t] = read_timer_q[t] + 1'b1;
+        end
+      end
+
+      state_d[t] = st;
+    end
+
+    if (req_load) begin
+      req_cur_d = (state_d[req_tag] == JobWait);
+    end
+    live_d = live_q + LiveW'(ingest_ev_i.create) - LiveW'(job_release_o);
+  end
+
+  // Output registers
+  always_comb begin
+    req_valid_d = req_valid_q;
+    req_d       = req_q;
+    if (req_valid_q && rd_req_ready_i) begin
+      req_valid_d = 1'b0;
+    end
+    if (req_load) begin
+      req_valid_d = 1'b1;
+      req_d       = '0;
+      req_d.tag   = req_tag;
+      req_d.step  = step_d[req_tag];
+      req_d.epoch = cfg_i.epoch;
+      if (step_d[req_tag] == StepW'(1)) begin
+        for (int k = 0; k < Step1Strobes; k++) begin
+          req_d.offset[k] = cfg_i.ofs_step1[k];
+        end
+      end else begin
+        req_d.offset = cfg_i.ofs_step2;
+      end
+    end
+
+    so_valid_d = so_valid_q;
+    so_d       = so_q;
+    if (so_valid_q && so_ready_i) begin
+      so_valid_d = 1'b0;
+    end
+    if (so_load) begin
+      so_valid_d   = 1'b1;
+      so_d.tag     = so_tag;
+      so_d.outcome = outcome_q[so_tag];
+      so_d.step    = step_q[so_tag];
+      so_d.profile = prof_q[so_tag];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= {NumTags{JobFree}};
+      mark_q      <= '0;
+      so_pend_q   <= '0;
+      req_pend_q  <= '0;
+      sent_q      <= '0;
+      out_q       <= '0;
+      out_cur_q   <= '0;
+      out_done_q  <= '0;
+      req_valid_q <= 1'b0;
+      req_cur_q   <= 1'b0;
+      so_valid_q  <= 1'b0;
+      live_q      <= '0;
+    end else begin
+      state_q     <= state_d;
+      mark_q      <= mark_d;
+      so_pend_q   <= so_pend_d;
+      req_pend_q  <= req_pend_d;
+      sent_q      <= sent_d;
+      out_q       <= out_d;
+      out_cur_q   <= out_cur_d;
+      out_done_q  <= out_done_d;
+      req_valid_q <= req_valid_d;
+      req_cur_q   <= req_cur_d;
+      so_valid_q  <= so_valid_d;
+      live_q      <= live_d;
+    end
+  end
+
+  // Context payload, only meaningful while the state says so
+  always_ff @(posedge clk_i) begin
+    step_q       <= step_d;
+    last_q       <= last_d;
+    prof_q       <= prof_d;
+    outcome_q    <= outcome_d;
+    read_timer_q <= read_timer_d;
+    wait_timer_q <= wait_timer_d;
+    out_epoch_q  <= out_epoch_d;
+    req_q        <= req_d;
+    so_q         <= so_d;
+  end
+
+  // Outputs
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      job_live_o[t]   = (state_q[t] != JobFree);
+      job_expect_o[t] = (state_q[t] == JobWait) && sent_q[t];
+    end
+  end
+
+  assign job_step_o     = step_q;
+  assign job_abort_o    = mark_q;
+  assign abort_mark_o   = mark_q;
+  assign live_jobs_o    = live_q;
+  assign rd_req_valid_o = req_valid_q;
+  assign rd_req_o       = req_q;
+  assign so_valid_o     = so_valid_q;
+  assign so_o           = so_q;
+
+  always_comb begin
+    event_o               = '0;
+    event_o[EvRspDrop]    = rd_rsp_valid_i && !rsp_match;
+    event_o[EvRspLate]    = rsp_late;
+    event_o[EvJobTimeout] = timeout_event;
+  end
+
+  // Only the timers, epoch and offsets of the configuration are used here
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    ingest_ev_i.drop,
+    ingest_ev_i.proto_err,
+    dec_end_i.step,
+    dec_end_i.profile,
+    dec_end_i.iterations,
+    dec_end_i.rows,
+    dec_end_i.dpar,
+    dec_end_i.success,
+    cfg_i
+  };
+
+  // Handshakes
+  `VY_ASSERT_HANDSHAKE(a_req, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `VY_ASSERT_HANDSHAKE(a_so, so_valid_o, so_ready_i, so_o)
+
+  // Job protocol
+  `VY_ASSERT(a_create_free, ingest_ev_i.create |-> state_q[ingest_ev_i.tag] == JobFree)
+  `VY_ASSERT(a_read_start_wait,
+             ingest_ev_i.read_start && !ingest_ev_i.create |-> state_q[ingest_ev_i.tag] == JobWait)
+  `VY_ASSERT(a_read_done_load, ingest_ev_i.read_done |-> state_q[ingest_ev_i.tag] == JobLoad)
+  `VY_ASSERT(a_dec_start_held, dec_start_i |-> state_q[dec_start_tag_i] == JobHeld)
+  `VY_ASSERT(a_dec_end_decode, dec_end_valid_i |-> state_q[dec_end_i.tag] == JobDecode)
+  `VY_ASSERT(a_pkt_done_end, pkt_done_i |-> state_q[pkt_done_tag_i] == JobEnd)
+  job_state_e conv_release_state;
+  assign conv_release_state = state_q[conv_release_tag_i];
+  `VY_ASSERT(a_conv_release_held,
+             conv_release_i |-> conv_release_state == JobLoad || conv_release_state == JobHeld)
+  `VY_ASSERT(a_wait_release_held, wait_release_i |-> state_q[wait_release_tag_i] == JobHeld)
+  `VY_ASSERT(a_retry_below_last,
+             dec_end_valid_i && !dec_end_i.emit |-> step_q[dec_end_i.tag] < last_q[dec_end_i.tag])
+  `VY_ASSERT(a_req_step, rd_req_valid_o |-> rd_req_o.step != '0)
+
+endmodule
