@@ -1,0 +1,236 @@
+Reference model
+===============
+
+The reference model in ``dv/model`` is a Python description of the decoder at the
+level of whole transactions: a set of strobe pages goes in, a packet comes out. It is
+written from ``specification.rst`` and ``interface.rst`` alone, and every expected
+value of the top-level and unit testbenches comes from it. It needs Python 3.11 with
+NumPy and galois.
+
+===========================  ================================================================
+file                         contents
+===========================  ================================================================
+``vy_model/gf.py``           GF(16) on x^4 + x + 1, with lookup tables taken from galois
+``vy_model/profiles.py``     profile class, the shipped profiles, the commit check
+``vy_model/schedule.py``     stall algorithm, T_iter, decode timeline
+``vy_model/ems.py``          fixed-point and floating-point layered EMS decoder
+``vy_model/channel.py``      Gaussian TLC channel, strobe pages, LLR tables
+``vy_model/encoder.py``      systematic encoder over GF(16)
+``make_profiles.py``         regenerates ``dv/tests/cases/profiles.json``
+``gen_vectors.py``           writes the test vectors of one case file
+``check_latency.py``         checks first-beat cycles of a simulation against the timeline
+``tests/``                   pytest suite, run by ``make test-model``
+===========================  ================================================================
+
+Decoder
+-------
+
+``ems.LayeredDecoder`` runs the arithmetic of the specification on a batch of
+codewords at once. Its arrays hold every check of a layer for every codeword, so a
+layer costs a few dozen NumPy calls whatever the batch size. ``ems.decode`` also splits
+a large batch over worker processes. The input is the table value t of every codeword
+bit, that is, the LLR table entry of the bit's region, and the result holds the
+outcome, the iteration count, the corrected-symbol count and the final decisions.
+
+The elementary check node sorts its 36 sums by (LLR, symbol) and keeps the first six
+distinct symbols. The first occurrence of a symbol in that order is its merged value,
+so this is exactly ``select`` of the merged vector, ties included.
+
+The unit testbenches use the scalar functions, which take and return plain lists:
+
+====================================  ===================================================
+function                              result
+====================================  ===================================================
+``select(vec16)``                     6 symbols and values, ``None`` marks an absent symbol
+``ecn(a_sym, a_llr, b_sym, b_llr)``   ``(sym[6], llr[6])`` of ECN(A, B)
+``check_node(lists, coefs)``          C2V lists of one check, both sides in the variable
+                                      domain
+``expand``, ``norm``, ``trunc``       the vector operations of the specification
+====================================  ===================================================
+
+With ``fixed=False`` the decoder runs the same steps on real LLRs without any
+saturation, with n_m = 6 and gamma values in nats. It reads float LLRs per bit (positive
+for bit 0), which ``TlcChannel.region_llr`` provides. We use it to see how much the
+fixed-point format loses, and it is never compared with the RTL.
+
+Channel
+-------
+
+A TLC cell stores three bits in eight states. State s carries the Gray value
+``s ^ (s >> 1)``, of which bit 2 is the lower page, bit 1 the middle page and bit 0 the
+upper page. State s sits at voltage s, so neighbouring states are one unit apart, and
+every cell gets Gaussian noise of standard deviation sigma. We define the SNR of the
+cell voltage as
+
+``SNR = 20 log10(1 / sigma)`` dB,
+
+the level spacing over the noise deviation. At 12 dB, for example, sigma is 0.25 and
+the raw bit error rate of the lower page is about 0.6 %.
+
+A page is read against its read references, placed halfway between states (3.5 for the
+lower page, 1.5 and 5.5 for the middle page, 0.5, 2.5, 4.5 and 6.5 for the upper page).
+A strobe moves every reference of the page by its offset, and the offset index k of the
+``OFS_STEP*`` registers is taken as a signed byte in units of 1/64 of the level spacing.
+A codeword is written into one page type while the other two pages of the word line hold
+random data. A read gives 1, 3 or 7 strobe pages, and the region index of a bit is the
+number of strobes that read 1.
+
+``region_llr`` integrates the Gaussian densities over the voltage intervals of each
+region and returns ``ln P(bit 0) / P(bit 1)``. ``llr_table`` scales that by
+``llr_scale`` table units per nat (4 unless the case says otherwise), rounds and clips
+it to -31 to 31. The default strobe offsets are 0 for step 0, -12, 0, 12 for step 1 and
+-24 to 24 in steps of 8 for step 2.
+
+Profiles
+--------
+
+``dv/tests/cases/profiles.json`` holds the two shipped profiles as data, and
+``profiles.load(name)`` reads them. The file is regenerated, deterministically, by::
+
+    python3 dv/model/make_profiles.py            # rewrite the file
+    python3 dv/model/make_profiles.py --check    # compare with the committed file
+
+The default profile follows the position rules of the specification directly. Its
+payload columns are assigned to row pairs by a seeded permutation, parity column 32 + r
+is shared by rows r and r + 1, and shifts and coefficients are drawn until there is no
+4-cycle and the 256 x 256 parity part has full rank. It has no stall and
+T_iter = 288.
+
+For the worn profile the script draws eight random incidences with every column in
+three rows, puts the rows of each in the layer order with the least sharing between
+consecutive layers, and runs a fixed-length local search over the entry order of every
+row. The incidence with the smallest T_iter is kept. The shipped worn profile has no
+stall either, so T_iter = 6 * 72 = 432.
+
+``profiles.validate(rows, degrees, entries)`` applies the commit checks of
+``interface.rst`` and returns the ``PROF_STATUS`` error code. When a profile breaks
+several rules, it returns the lowest code.
+
+Test vectors
+------------
+
+A case file in ``dv/tests/cases`` describes one run of the top-level testbench, and the
+generator turns it into vector files::
+
+    python3 dv/model/gen_vectors.py --case dv/tests/cases/smoke.json --out build/vectors/smoke
+
+The output folder is a build folder and is never committed. The case file is JSON:
+
+======================  ====================================================================
+key                     meaning
+======================  ====================================================================
+``name``, ``seed``      case name and a seed word, hashed into the random seed
+``profile``             ``default`` or ``worn``, loaded into ``profile_slot`` (default 0)
+``codewords``           number of random jobs, when ``jobs`` is absent
+``snr_db``              SNRs cycled over the random jobs
+``page``                page type the codewords are written in (default ``lower``)
+``jobs``                optional list of jobs, each with a ``kind`` and optional ``count``
+``search_snr_db``       SNRs cycled over the candidates of searched jobs
+``steps``               ``{"max_step": n}``, the last step of every job (0 to 2)
+``iter_max``            ``ITER_MAX`` of steps 0, 1 and 2
+``gamma``               gamma_ch and gamma_c2v
+``llr_tables``          optional fixed tables per step, otherwise derived from the channel
+                        at ``table_snr_db`` (default the median of ``snr_db``)
+``payload_density``     fraction of payload symbols drawn at random, the rest are
+                        ``payload_fill`` (defaults 1.0 and 0)
+``out_ready``           ``high`` or ``random`` back-pressure on the output stream
+``in_gap``              ``none`` or ``random`` idle cycles before each read
+``epoch``               optional ``CTRL.epoch``, otherwise derived from the seed
+======================  ====================================================================
+
+A job of kind ``random`` is one codeword at its SNR. The other kinds are searched:
+the generator draws candidates from one deterministic stream, decodes them in batches
+and gives each searched job the first candidate that fits it. Kind ``valid`` wants a
+read whose hard decisions already form the sent codeword, ``iterations`` a success after
+exactly ``iterations`` iterations (``"last"`` for the step-0 limit) and ``fail`` a
+failure. The search gives up with an error after 4,096 candidates.
+
+When ``max_step`` is above 0, a job that fails below its last step reads the same
+cells again with the strobes of the next step, and is decoded with that step's table
+and ``ITER_MAX``. Its packet reports the step and the decode of its last read.
+
+The generator writes four files for the testbench:
+
+``setup.txt``
+  Register accesses in order, one per line. ``W addr data`` is a write that must get
+  OKAY, ``R addr data mask`` a read that must give ``(rdata & mask) == data`` and
+  ``P addr data mask`` a poll until that holds, failing after 100,000 cycles. The
+  file checks ``ID``, loads the profile, commits it, polls ``PROF_STATUS``, checks
+  ``PROF_TIMING`` and COMMIT_DONE, then writes ``GAMMA``, ``ITER_MAX``, the offsets,
+  the LLR tables, ``CTRL.epoch`` and last ``CTRL.enable``.
+
+``timing.txt``
+  ``PROFILE slot t_iter t_head t_tail t_conv k_cols`` for every loaded profile.
+
+``reads.txt``
+  One block per read, in the order the controller sends them. The block starts with
+  ``READ tag step profile last_step epoch npages gap`` and holds 72 beats per page, one
+  line of 32 hex digits each, most significant digit first. Step-0 reads are sent
+  unprompted, after ``gap`` idle cycles. Step-1 and step-2 reads are held until the
+  block requests that tag and step.
+
+``expect.txt``
+  One block per output packet in the expected order. ``PKT tag outcome step iterations
+  corrected profile nbeats`` is followed by the ``nbeats`` payload beats, and the status
+  beat is built from the header line.
+
+Tags go round robin over 0 to 31, so tag n mod 32 belongs to job n, and the testbench
+waits for a tag's packet before it sends the next step-0 read with that tag. Packets
+are listed in job order. With step-0 reads only, that is also the order in which they
+leave the block. With later steps a job can finish after jobs that were created after
+it, so the testbench then matches packets by tag. All numbers on
+``READ``, ``PKT`` and ``PROFILE`` lines are decimal. ``summary.json`` is written next to
+the vector files for people and is not read by the testbench.
+
+Latency check
+-------------
+
+``schedule.timeline`` turns the cycle E of every read's last accepted beat into R, s, Y
+and the first-beat cycle of its packet, with two channel pages, conversion into the
+page freed first and the output always ready. ``check_latency.py`` applies it to a
+simulation log that has a line ``LAT E <tag> <cycle>`` for the last accepted beat of
+every read and ``LAT F <tag> <cycle>`` for the first beat of every packet::
+
+    python3 dv/model/check_latency.py --vectors build/vectors/latency --log build/latency.log
+
+It closes with ``N passed, N failed`` and returns 1 on any mismatch. It covers cases
+with one read per job, such as ``latency`` and ``back_to_back``.
+
+Cases
+-----
+
+The cycle counts are the model's estimate of the traffic phase, from the first input
+beat to the last output beat with the output always ready. Setup adds about 100
+register accesses and the profile commit, which come to roughly 3,700 cycles.
+
+=====================  ==========================================================  =======
+case                   contents                                                    cycles
+=====================  ==========================================================  =======
+``smoke``              4 codewords at 14 dB                                        3,300
+``random``             200 codewords from 11.6 to 14 dB, 34 of them fail,          323,000
+                       random gaps and back-pressure
+``latency``            40 codewords, 1 to 8 iterations and failures at 10,         62,000
+                       no gaps
+``back_to_back``       16 codewords with 1 to 7 iterations, odd and even           15,500
+``special_stop``       input words that are already valid, success on the last     7,300
+                       of 5 iterations, a failure at the limit
+``special_itermax0``   ``ITER_MAX`` 0, which runs one iteration                    1,900
+``special_ties``       tables of +10 and -10 with both gammas 0, so many values    7,500
+                       tie
+``special_erasure``    table (0, -16), so every bit that reads 0 is an erasure,    4,200
+                       and payload symbols of 15
+``special_saturate``   table (31, -32) with gamma_ch 40, so sums reach 63          7,800
+``worn``               8 worn-profile codewords in slot 1, random traffic          8,900
+``multistep``          8 codewords with last step 2, finishing at steps 0 to 2     19,300
+=====================  ==========================================================  =======
+
+Tests
+-----
+
+``make test-model`` runs the pytest suite in about half a minute. It compares the GF
+tables of ``rtl/pkg/vy_gf_pkg.sv`` with galois, checks both profiles (column counts,
+position rules, no 4-cycle, invertible parity part, encoder output), runs the stall
+algorithm on the shipped profiles and on a profile whose even and odd columns are split
+over alternate rows, and checks the ECN invariants against a plain Python version in
+``tests/scalar_ref.py``. The same file holds a separate scalar decoder that the
+vectorized one must match bit for bit on a noisy codeword.
