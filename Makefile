@@ -10,6 +10,7 @@ JOBS     ?= $(shell nproc)
 
 all: lint elab test
 
+# UNUSEDPARAM is waived because vy_pkg defines constants that not every build uses
 lint:
 	verilator --lint-only -Wall -Wno-UNUSEDPARAM -F $(FILELIST) --top-module $(TOP)
 	slang --quiet -F $(FILELIST) --top $(TOP)

@@ -8,8 +8,22 @@ regs/vy_regs.sv
 ingest/vy_ingest.sv
 rrc/vy_rrc.sv
 sched/vy_sched.sv
+sched/vy_sched_commit.sv
+sched/vy_sched_ctrl.sv
+sched/vy_sched_issue.sv
+sched/vy_sched_retire.sv
+sched/vy_sched_tables.sv
 mem/vy_mem.sv
+mem/vy_rotate.sv
+vnp/vy_expand.sv
 vnp/vy_vnp.sv
+vnp/vy_vnp_lane.sv
 cnp/vy_cnp.sv
+cnp/vy_cnp_lane.sv
+cnp/vy_ecn.sv
 synd/vy_synd.sv
+synd/vy_synd_acc.sv
+synd/vy_synd_dec.sv
+synd/vy_synd_out.sv
+synd/vy_synd_window.sv
 top/vy_nbldpc.sv

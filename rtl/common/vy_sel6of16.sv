@@ -8,7 +8,9 @@ module vy_sel6of16
   parameter int unsigned W = PostW
 ) (
   input logic clk_i,
+  /* verilator lint_off UNUSEDSIGNAL */  // reset is unused, kept for a uniform port list
   input logic rst_ni,
+  /* verilator lint_on UNUSEDSIGNAL */
   input logic en_i,
 
   input logic [GfSize-1:0][W-1:0] val_i,

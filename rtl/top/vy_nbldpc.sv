@@ -48,6 +48,8 @@ module vy_nbldpc
   output logic irq_o
 );
 
+  `include "vy_assert.svh"
+
   // Configuration and profiles
   cfg_t                                           cfg;
   logic         [NumProfiles-1:0]                 prof_valid;
@@ -390,5 +392,7 @@ module vy_nbldpc
     .pkt_done_o     (pkt_done),
     .pkt_done_tag_o (pkt_done_tag)
   );
+
+  `VY_ASSERT(a_c2v_on_retire, c2v_valid == ret_valid)
 
 endmodule
