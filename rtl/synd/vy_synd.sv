@@ -1,0 +1,107 @@
+// Syndrome and output unit. It keeps the decisions, syndrome accumulators and
+// corrected counts of both decision parities, reports whether an iteration's
+// syndrome is zero 11 cycles after its last retire event, and streams the final
+// decisions and the status word of every job on m_axis.
+module vy_synd
+  import vy_pkg::*;
+(
+  input logic clk_i,
+  // verilator lint_off SYNCASYNCNET // rst_ni also disables the assertions, that use is not a flop
+  input logic rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  input logic squash_i,
+
+  input logic                  rd_valid_i,
+  input edge_t                 rd_edge_i,
+  input list_t     [Lanes-1:0] rd_ch_i,
+  input logic                  ret_valid_i,
+  input edge_t                 ret_i,
+  input col_rows_t             ret_rows_i,
+  input logic                  upd_valid_i,
+  input edge_t                 upd_edge_i,
+  input gf_t       [Lanes-1:0] upd_dec_i,
+
+  output logic syn_valid_o,
+  output logic syn_zero_o,
+
+  input  logic     dec_end_valid_i,
+  input  dec_end_t dec_end_i,
+  output logic     obuf_free_o,
+
+  input  logic         so_valid_i,
+  input  status_only_t so_i,
+  output logic         so_ready_o,
+
+  output logic             m_axis_tvalid_o,
+  input  logic             m_axis_tready_i,
+  output logic [AxisW-1:0] m_axis_tdata_o,
+  output logic             m_axis_tlast_o,
+  output logic             m_axis_tuser_o,
+
+  output logic            pkt_done_o,
+  output logic [TagW-1:0] pkt_done_tag_o
+);
+
+  `include "vy_assert.svh"
+
+  // Columns 34 and 35 are parity in every profile, so no copy keeps them
+  localparam int unsigned MinRows = 2;
+  localparam int unsigned PayloadCols = NumCols - MinRows;
+
+  gf_t  [PayloadCols-1:0][Z-1:0] copy;
+  logic [     CountW-1:0]        corrected;
+
+  vy_synd_acc u_acc (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .squash_i   (squash_i),
+    .ret_valid_i(ret_valid_i),
+    .ret_i      (ret_i),
+    .ret_rows_i (ret_rows_i),
+    .upd_valid_i(upd_valid_i),
+    .upd_edge_i (upd_edge_i),
+    .upd_dec_i  (upd_dec_i),
+    .syn_valid_o(syn_valid_o),
+    .syn_zero_o (syn_zero_o)
+  );
+
+  vy_synd_dec #(
+    .PayloadCols(PayloadCols)
+  ) u_dec (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .squash_i   (squash_i),
+    .rd_valid_i (rd_valid_i),
+    .rd_edge_i  (rd_edge_i),
+    .rd_ch_i    (rd_ch_i),
+    .upd_valid_i(upd_valid_i),
+    .upd_edge_i (upd_edge_i),
+    .upd_dec_i  (upd_dec_i),
+    .sel_i      (dec_end_i.dpar),
+    .copy_o     (copy),
+    .corrected_o(corrected)
+  );
+
+  vy_synd_out #(
+    .PayloadCols(PayloadCols)
+  ) u_out (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .dec_end_valid_i(dec_end_valid_i),
+    .dec_end_i      (dec_end_i),
+    .copy_i         (copy),
+    .corrected_i    (corrected),
+    .obuf_free_o    (obuf_free_o),
+    .so_valid_i     (so_valid_i),
+    .so_i           (so_i),
+    .so_ready_o     (so_ready_o),
+    .m_axis_tvalid_o(m_axis_tvalid_o),
+    .m_axis_tready_i(m_axis_tready_i),
+    .m_axis_tdata_o (m_axis_tdata_o),
+    .m_axis_tlast_o (m_axis_tlast_o),
+    .m_axis_tuser_o (m_axis_tuser_o),
+    .pkt_done_o     (pkt_done_o),
+    .pkt_done_tag_o (pkt_done_tag_o)
+  );
+
+endmodule

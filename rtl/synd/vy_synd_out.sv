@@ -1,0 +1,206 @@
+// Output buffer and the m_axis stream. At an emitting end decision the payload
+// decisions are copied into the buffer and the packet is sent from a one-beat
+// output register, payload beats first and the status beat last. Status-only
+// packets wait in a one-entry register and go out only between decode packets.
+module vy_synd_out
+  import vy_pkg::*;
+#(
+  parameter int unsigned PayloadCols = NumCols - 2
+) (
+  input logic clk_i,
+  // verilator lint_off SYNCASYNCNET // rst_ni also disables the assertions, that use is not a flop
+  input logic rst_ni,
+  // verilator lint_on SYNCASYNCNET
+
+  input  logic                              dec_end_valid_i,
+  input  dec_end_t                          dec_end_i,
+  input  gf_t      [PayloadCols-1:0][Z-1:0] copy_i,
+  input  logic     [     CountW-1:0]        corrected_i,
+  output logic                              obuf_free_o,
+
+  input  logic         so_valid_i,
+  input  status_only_t so_i,
+  output logic         so_ready_o,
+
+  output logic             m_axis_tvalid_o,
+  input  logic             m_axis_tready_i,
+  output logic [AxisW-1:0] m_axis_tdata_o,
+  output logic             m_axis_tlast_o,
+  output logic             m_axis_tuser_o,
+
+  output logic            pkt_done_o,
+  output logic [TagW-1:0] pkt_done_tag_o
+);
+
+  `include "vy_assert.svh"
+
+  localparam int unsigned MaxBeats = PayloadCols * Z / SymsPerBeat;
+  localparam int unsigned BeatW = $clog2(MaxBeats + 1);
+  localparam int unsigned BeatsPerCol = Z / SymsPerBeat;
+
+  typedef logic [MaxBeats-1:0][AxisW-1:0] obuf_t;
+
+  // Decode packet state
+  logic                dec_take;
+  obuf_t               obuf_q;
+  logic                busy_q;
+  logic                busy_d;
+  logic                status_loaded_q;
+  logic                status_loaded_d;
+  logic    [BeatW-1:0] beat_q;
+  logic    [BeatW-1:0] beat_d;
+  logic    [BeatW-1:0] pay_beats_q;
+  status_t             status_q;
+  status_t             dec_status;
+
+  assign dec_take = dec_end_valid_i && dec_end_i.emit;
+
+  always_comb begin
+    dec_status            = '0;
+    dec_status.tag        = dec_end_i.tag;
+    dec_status.outcome    = dec_end_i.success ? OutSuccess : OutFail;
+    dec_status.step       = dec_end_i.step;
+    dec_status.iterations = dec_end_i.iterations;
+    dec_status.corrected  = corrected_i;
+    dec_status.profile    = dec_end_i.profile;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dec_take) begin
+      obuf_q      <= obuf_t'(copy_i);
+      status_q    <= dec_status;
+      pay_beats_q <= BeatW'(BeatsPerCol * (NumCols - 32'(dec_end_i.rows)));
+    end
+  end
+
+  // Output register
+  logic                     tvalid_q;
+  logic                     tvalid_d;
+  logic         [AxisW-1:0] tdata_q;
+  logic         [AxisW-1:0] tdata_d;
+  logic                     tlast_q;
+  logic                     tlast_d;
+  logic                     out_ready;
+  logic                     dec_load;
+  logic                     so_load;
+  logic                     accept;
+  logic                     status_accept;
+  status_t                  out_status;
+
+  // Status-only holding register
+  logic                     so_full_q;
+  logic                     so_full_d;
+  logic                     so_ready_q;
+  status_only_t             so_q;
+  status_t                  so_status;
+
+  always_comb begin
+    so_status         = '0;
+    so_status.tag     = so_q.tag;
+    so_status.outcome = so_q.outcome;
+    so_status.step    = so_q.step;
+    so_status.profile = so_q.profile;
+  end
+
+  assign out_ready     = !tvalid_q || m_axis_tready_i;
+  assign accept        = tvalid_q && m_axis_tready_i;
+  assign status_accept = accept && tlast_q;
+
+  // A decode packet is pending from its end decision on, and status-only
+  // packets are held back from that cycle so they never delay it.
+  assign dec_load      = busy_q && !status_loaded_q && out_ready;
+  assign so_load       = so_full_q && !busy_q && !dec_take && out_ready;
+
+  always_comb begin
+    busy_d          = busy_q;
+    status_loaded_d = status_loaded_q;
+    beat_d          = beat_q;
+    tvalid_d        = tvalid_q && !m_axis_tready_i;
+    tdata_d         = tdata_q;
+    tlast_d         = tlast_q;
+
+    if (busy_q && status_loaded_q && status_accept) begin
+      busy_d = 1'b0;
+    end
+
+    if (dec_load) begin
+      tvalid_d = 1'b1;
+      if (beat_q == pay_beats_q) begin
+        tdata_d         = status_q;
+        tlast_d         = 1'b1;
+        status_loaded_d = 1'b1;
+      end else begin
+        tdata_d = obuf_q[beat_q];
+        tlast_d = 1'b0;
+        beat_d  = beat_q + 1'b1;
+      end
+    end else if (so_load) begin
+      tvalid_d = 1'b1;
+      tdata_d  = so_status;
+      tlast_d  = 1'b1;
+    end
+
+    if (dec_take) begin
+      busy_d          = 1'b1;
+      status_loaded_d = 1'b0;
+      beat_d          = '0;
+    end
+  end
+
+  assign so_full_d = (so_full_q && !so_load) || (so_valid_i && so_ready_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q          <= 1'b0;
+      status_loaded_q <= 1'b0;
+      beat_q          <= '0;
+      tvalid_q        <= 1'b0;
+      tlast_q         <= 1'b0;
+      so_full_q       <= 1'b0;
+      so_ready_q      <= 1'b0;
+      obuf_free_o     <= 1'b0;
+    end else begin
+      busy_q          <= busy_d;
+      status_loaded_q <= status_loaded_d;
+      beat_q          <= beat_d;
+      tvalid_q        <= tvalid_d;
+      tlast_q         <= tlast_d;
+      so_full_q       <= so_full_d;
+      so_ready_q      <= !so_full_d;
+      obuf_free_o     <= !busy_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tdata_q <= tdata_d;
+    if (so_valid_i && so_ready_o) begin
+      so_q <= so_i;
+    end
+  end
+
+  assign so_ready_o      = so_ready_q;
+  assign m_axis_tvalid_o = tvalid_q;
+  assign m_axis_tdata_o  = tdata_q;
+  assign m_axis_tlast_o  = tlast_q;
+  assign m_axis_tuser_o  = tlast_q;
+  assign pkt_done_o      = status_accept;
+  assign out_status      = status_t'(tdata_q);
+  assign pkt_done_tag_o  = out_status.tag;
+
+  // Fields not used here
+  logic unused_fields;
+  assign unused_fields = ^{dec_end_i.dpar, dec_end_i.aborted, out_status};
+
+  `VY_ASSERT_HANDSHAKE(a_m_axis, m_axis_tvalid_o, m_axis_tready_i, {m_axis_tdata_o, m_axis_tlast_o,
+                                                                    m_axis_tuser_o})
+  `VY_ASSERT_HANDSHAKE(a_so, so_valid_i, so_ready_o, so_i)
+  `VY_ASSERT(a_dec_end_free, dec_take |-> obuf_free_o && !busy_q)
+  `VY_ASSERT(
+      a_dec_end_rows,
+      dec_take |-> dec_end_i.rows >= RowCntW'(NumCols - PayloadCols) && dec_end_i.rows <= RowCntW'(MaxRows))
+  `VY_ASSERT(a_dec_end_emit, dec_take |-> !dec_end_i.aborted)
+  `VY_ASSERT(a_beat_range, busy_q |-> beat_q <= pay_beats_q)
+  `VY_ASSERT(a_load_exclusive, !(dec_load && so_load))
+  `VY_ASSERT(a_tuser_last, m_axis_tvalid_o |-> m_axis_tuser_o == m_axis_tlast_o)
+
+endmodule
