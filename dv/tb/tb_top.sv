@@ -1,0 +1,331 @@
+// Top-level testbench of vy_nbldpc, driven by one vector directory of the model.
+module tb_top;
+  import vy_pkg::*;
+  import vy_tb_pkg::*;
+
+  localparam realtime HalfPeriod = 1.1765ns;
+  localparam int unsigned DrainCycles = 3000;
+  localparam longint SetupBound = 40000;
+  localparam longint PollCycles = 25000;
+
+  logic                     clk;
+  logic                     rst_n;
+
+  logic                     s_axis_tvalid;
+  logic                     s_axis_tready;
+  logic        [ AxisW-1:0] s_axis_tdata;
+  logic                     s_axis_tlast;
+  page_hdr_t                s_axis_tuser;
+  logic                     m_axis_tvalid;
+  logic                     m_axis_tready;
+  logic        [ AxisW-1:0] m_axis_tdata;
+  logic                     m_axis_tlast;
+  logic                     m_axis_tuser;
+  logic                     rd_req_valid;
+  logic                     rd_req_ready;
+  rd_req_t                  rd_req;
+  logic                     rd_rsp_valid;
+  logic                     rd_rsp_ready;
+  rd_rsp_t                  rd_rsp;
+
+  logic                     axil_awvalid;
+  logic                     axil_awready;
+  logic        [AxilAw-1:0] axil_awaddr;
+  logic                     axil_wvalid;
+  logic                     axil_wready;
+  logic        [AxilDw-1:0] axil_wdata;
+  logic        [       3:0] axil_wstrb;
+  logic                     axil_bvalid;
+  logic                     axil_bready;
+  logic        [       1:0] axil_bresp;
+  logic                     axil_arvalid;
+  logic                     axil_arready;
+  logic        [AxilAw-1:0] axil_araddr;
+  logic                     axil_rvalid;
+  logic                     axil_rready;
+  logic        [AxilDw-1:0] axil_rdata;
+  logic        [       1:0] axil_rresp;
+  logic                     irq;
+
+  int unsigned              seed = 0;
+  int unsigned              rng = 0;
+  longint                   watchdog_bound = 0;
+  bit                       watching = 0;
+
+  initial clk = 1'b0;
+  always #HalfPeriod clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  vy_nbldpc u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .s_axis_tvalid_i (s_axis_tvalid),
+      .s_axis_tready_o (s_axis_tready),
+      .s_axis_tdata_i  (s_axis_tdata),
+      .s_axis_tlast_i  (s_axis_tlast),
+      .s_axis_tuser_i  (s_axis_tuser),
+      .m_axis_tvalid_o (m_axis_tvalid),
+      .m_axis_tready_i (m_axis_tready),
+      .m_axis_tdata_o  (m_axis_tdata),
+      .m_axis_tlast_o  (m_axis_tlast),
+      .m_axis_tuser_o  (m_axis_tuser),
+      .rd_req_valid_o  (rd_req_valid),
+      .rd_req_ready_i  (rd_req_ready),
+      .rd_req_o        (rd_req),
+      .rd_rsp_valid_i  (rd_rsp_valid),
+      .rd_rsp_ready_o  (rd_rsp_ready),
+      .rd_rsp_i        (rd_rsp),
+      .s_axil_awvalid_i(axil_awvalid),
+      .s_axil_awready_o(axil_awready),
+      .s_axil_awaddr_i (axil_awaddr),
+      .s_axil_wvalid_i (axil_wvalid),
+      .s_axil_wready_o (axil_wready),
+      .s_axil_wdata_i  (axil_wdata),
+      .s_axil_wstrb_i  (axil_wstrb),
+      .s_axil_bvalid_o (axil_bvalid),
+      .s_axil_bready_i (axil_bready),
+      .s_axil_bresp_o  (axil_bresp),
+      .s_axil_arvalid_i(axil_arvalid),
+      .s_axil_arready_o(axil_arready),
+      .s_axil_araddr_i (axil_araddr),
+      .s_axil_rvalid_o (axil_rvalid),
+      .s_axil_rready_i (axil_rready),
+      .s_axil_rdata_o  (axil_rdata),
+      .s_axil_rresp_o  (axil_rresp),
+      .irq_o           (irq)
+  );
+
+  vy_chan_bfm u_chan (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .s_axis_tvalid_o(s_axis_tvalid),
+      .s_axis_tready_i(s_axis_tready),
+      .s_axis_tdata_o (s_axis_tdata),
+      .s_axis_tlast_o (s_axis_tlast),
+      .s_axis_tuser_o (s_axis_tuser),
+      .rd_req_valid_i (rd_req_valid),
+      .rd_req_ready_o (rd_req_ready),
+      .rd_req_i       (rd_req),
+      .rd_rsp_valid_o (rd_rsp_valid),
+      .rd_rsp_ready_i (rd_rsp_ready),
+      .rd_rsp_o       (rd_rsp)
+  );
+
+  vy_axis_sink u_sink (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .tvalid_i(m_axis_tvalid),
+      .tready_o(m_axis_tready),
+      .tdata_i (m_axis_tdata),
+      .tlast_i (m_axis_tlast),
+      .tuser_i (m_axis_tuser)
+  );
+
+  vy_axil_master #(
+      .AddrW(AxilAw),
+      .DataW(AxilDw)
+  ) u_axil (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awvalid_o(axil_awvalid),
+      .awready_i(axil_awready),
+      .awaddr_o (axil_awaddr),
+      .wvalid_o (axil_wvalid),
+      .wready_i (axil_wready),
+      .wdata_o  (axil_wdata),
+      .wstrb_o  (axil_wstrb),
+      .bvalid_i (axil_bvalid),
+      .bready_o (axil_bready),
+      .bresp_i  (axil_bresp),
+      .arvalid_o(axil_arvalid),
+      .arready_i(axil_arready),
+      .araddr_o (axil_araddr),
+      .rvalid_i (axil_rvalid),
+      .rready_o (axil_rready),
+      .rdata_i  (axil_rdata),
+      .rresp_i  (axil_rresp)
+  );
+
+  // Setup sequence. Lines are "W addr data [resp]", "R addr data mask [resp]" and
+  // "P addr data mask", a read repeated until the masked value matches. Addresses and
+  // data are hex, a response is given by name or number and is OKAY when left out.
+  function automatic logic [1:0] to_resp(line_t tokens, int position);
+    string name;
+    if (tokens.size() <= position) return 2'd0;
+    name = tokens[position].toupper();
+    if (name == "OKAY") return 2'd0;
+    if (name == "EXOKAY") return 2'd1;
+    if (name == "SLVERR") return 2'd2;
+    if (name == "DECERR") return 2'd3;
+    return 2'(to_num(tokens[position]));
+  endfunction
+
+  function automatic void shadow_write(logic [AxilAw-1:0] addr, logic [AxilDw-1:0] data);
+    case (addr)
+      16'h004: epoch = data[11:8];
+      16'h018: begin
+        iter_max[0] = int'(data[5:0]);
+        iter_max[1] = int'(data[13:8]);
+        iter_max[2] = int'(data[21:16]);
+      end
+      16'h028: for (int k = 0; k < 3; k++) ofs_step1[k] = data[8*k+:8];
+      16'h02c: for (int k = 0; k < 4; k++) ofs_step2[k] = data[8*k+:8];
+      16'h030: for (int k = 0; k < 3; k++) ofs_step2[4+k] = data[8*k+:8];
+      default: ;
+    endcase
+  endfunction
+
+  task automatic run_setup();
+    line_t lines[$];
+    if (load_lines("setup.txt", lines) < 0) $fatal(1, "cannot open %s/setup.txt", vector_dir);
+    foreach (lines[i]) begin
+      string op = lines[i][0].toupper();
+      logic [AxilAw-1:0] addr;
+      logic [AxilDw-1:0] want;
+      logic [AxilDw-1:0] mask;
+      logic [AxilDw-1:0] data;
+      logic [1:0] want_resp;
+      logic [1:0] resp;
+      if (lines[i].size() < (op == "W" ? 3 : 4))
+        $fatal(1, "setup.txt line %0d: too few fields", i + 1);
+      addr = AxilAw'(to_hex(lines[i][1]));
+      want = AxilDw'(to_hex(lines[i][2]));
+      if (op == "W") begin
+        want_resp = to_resp(lines[i], 3);
+        u_axil.write(addr, want, want_resp);
+        if (want_resp == 2'd0) shadow_write(addr, want);
+      end else if (op == "R") begin
+        mask = AxilDw'(to_hex(lines[i][3]));
+        want_resp = to_resp(lines[i], 4);
+        u_axil.read(addr, data, resp);
+        if (resp !== want_resp || (data & mask) !== (want & mask))
+          fail($sformatf(
+               "setup line %0d: 0x%04h reads 0x%08h resp %0d, expected 0x%08h resp %0d",
+               i + 1,
+               addr,
+               data & mask,
+               resp,
+               want & mask,
+               want_resp
+               ));
+      end else if (op == "P") begin
+        longint deadline = cycle + PollCycles;
+        mask = AxilDw'(to_hex(lines[i][3]));
+        do begin
+          u_axil.read(addr, data, resp);
+          if (cycle > deadline) begin
+            fail($sformatf(
+                 "setup line %0d: 0x%04h still reads 0x%08h, waiting for 0x%08h",
+                 i + 1,
+                 addr,
+                 data & mask,
+                 want & mask
+                 ));
+            break;
+          end
+        end while ((data & mask) !== (want & mask) || resp !== 2'd0);
+      end else begin
+        $fatal(1, "setup.txt line %0d: unknown operation '%s'", i + 1, lines[i][0]);
+      end
+    end
+  endtask
+
+  // Summary
+  function automatic void finish_run(string reason);
+    string counts;
+    string latency;
+    if (reason != "") fail(reason);
+    if (vy_latency::skipped != "") latency = {"skipped (", vy_latency::skipped, ")"};
+    else latency = $sformatf("%0d checked %0d off", vy_latency::checked, vy_latency::deviations);
+    counts = $sformatf(
+        "case=%s seed=%0d packets=%0d/%0d matched=%0d mismatched=%0d unexpected=%0d",
+        case_name,
+        seed,
+        vy_scoreboard::received,
+        vy_scoreboard::expected.size(),
+        vy_scoreboard::matched,
+        vy_scoreboard::mismatched,
+        vy_scoreboard::unexpected
+    );
+    counts = $sformatf(
+        "%s latency=%s%s cycles=%0d errors=%0d",
+        counts,
+        latency,
+        vy_latency::figures(),
+        cycle,
+        errors
+    );
+    if (errors == 0) begin
+      $display("PASS %s", counts);
+      $finish;
+    end else begin
+      $display("FAIL %s", counts);
+      $fatal(1, "testbench found %0d errors", errors);
+    end
+  endfunction
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (watching && cycle - last_progress > watchdog_bound) begin
+      watching = 1'b0;
+      vy_scoreboard::final_check();
+      finish_run($sformatf(
+                 "no progress for %0d cycles (in %0d, out %0d beats, %0d requests)",
+                 watchdog_bound,
+                 u_chan.beats_sent,
+                 u_sink.beats_accepted,
+                 u_chan.requests_seen
+                 ));
+    end
+  end
+
+  // Reset is asserted by an edge ahead of the first clock, so that every flop with an
+  // asynchronous reset sees it whatever its random initial value
+  initial begin
+    rst_n = 1'b1;
+    #(HalfPeriod / 4);
+    rst_n = 1'b0;
+  end
+
+  initial begin
+    string option;
+    if (!$value$plusargs("vectors=%s", vector_dir)) $fatal(1, "+vectors=DIR is required");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("case=%s", case_name)) case_name = vector_dir;
+    if ($value$plusargs("in_gap=%s", option)) in_gap_random = option == "random";
+    if ($value$plusargs("out_ready=%s", option)) out_ready_random = option == "random";
+    rng = seed_for(seed, 0);
+    u_axil.seed(seed);
+    u_sink.seed(seed);
+    u_chan.load(seed);
+    vy_scoreboard::load();
+    vy_latency::load();
+    watchdog_bound = SetupBound;
+
+    // Reset, released away from the rising edge
+    repeat (rnd_range(rng, 3, 40)) @(posedge clk);
+    @(negedge clk);
+    #(HalfPeriod / 2);
+    rst_n = 1'b1;
+    progress();
+    watching = 1'b1;
+    @(negedge clk);
+
+    run_setup();
+    watchdog_bound = vy_latency::progress_bound(u_chan.max_gap) + (out_ready_random ? 4000 : 0);
+    u_chan.start();
+
+    while (!(vy_scoreboard::all_received() && u_chan.all_served())) @(negedge clk);
+
+    // No packet or request may follow
+    repeat (DrainCycles) @(negedge clk);
+    watching = 1'b0;
+    vy_scoreboard::final_check();
+    u_chan.final_check();
+    u_sink.final_check();
+    vy_latency::run();
+    finish_run("");
+  end
+
+endmodule
