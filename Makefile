@@ -33,5 +33,19 @@ test-cnp:
 test-top:
 	$(PYTHON) dv/tb/run_top.py
 
+# Slow-corner libraries of the standard cells and the memory macros
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+STA_LIBS  := $(wildcard $(ASAP7_LIB)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
+             $(ASAP7_LIB)/fakeregfile_128x64.lib $(ASAP7_LIB)/fakeram_256x64.lib
+SYNTH_TOP ?= vy_nbldpc
+
+synth:
+	mkdir -p $(BUILD)/synth_$(SYNTH_TOP)
+	cd $(BUILD)/synth_$(SYNTH_TOP) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(SYNTH_TOP) NUM_CORES=$(JOBS) synth
+	VY_LIBS="$(STA_LIBS)" VY_NETLIST=$(BUILD)/synth_$(SYNTH_TOP)/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v \
+	  VY_TOP=$(SYNTH_TOP) VY_ROOT=$(CURDIR) sta -no_init -exit syn/sta.tcl > $(BUILD)/synth_$(SYNTH_TOP)/sta.log
+	$(PYTHON) syn/check_synth.py $(BUILD)/synth_$(SYNTH_TOP) $(SYNTH_TOP)
+
 clean:
 	rm -rf $(BUILD)

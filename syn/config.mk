@@ -1,0 +1,31 @@
+# OpenROAD flow configuration of Veery-NBLDPC on ASAP7. DESIGN_NAME selects the
+# block: vy_nbldpc for the whole design, or a lane-level module placed alone.
+export PLATFORM      = asap7
+export VY_ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export DESIGN_NAME  ?= vy_nbldpc
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+export VERILOG_FILES = $(addprefix $(VY_ROOT)/rtl/,$(filter-out +incdir+%,$(shell cat $(VY_ROOT)/rtl/vy_nbldpc.f)))
+export VERILOG_INCLUDE_DIRS = $(VY_ROOT)/rtl/common
+export VERILOG_DEFINES = -DSYNTHESIS -DVY_ASAP7_MACROS
+export SDC_FILE      = $(VY_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE    :=
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeram_256x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY    = 0.6
