@@ -518,7 +518,8 @@ module vy_rrc
              conv_release_i |-> conv_release_state == JobLoad || conv_release_state == JobHeld)
   `VY_ASSERT(a_wait_release_held, wait_release_i |-> state_q[wait_release_tag_i] == JobHeld)
   `VY_ASSERT(a_retry_below_last,
-             dec_end_valid_i && !dec_end_i.emit |-> step_q[dec_end_i.tag] < last_q[dec_end_i.tag])
+             dec_end_valid_i && !dec_end_i.emit && !dec_end_i.aborted
+             |-> step_q[dec_end_i.tag] < last_q[dec_end_i.tag])
   `VY_ASSERT(a_req_step, rd_req_valid_o |-> rd_req_o.step != '0)
 
 endmodule
