@@ -11,6 +11,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 CASES = ROOT / "dv" / "tests" / "cases"
 GENERATOR = ROOT / "dv" / "model" / "gen_vectors.py"
+GENERATORS = {"gen_jobs": ROOT / "dv" / "model" / "gen_jobs.py"}
 
 
 def run(command, timeout, log):
@@ -72,7 +73,8 @@ def run_case(name, binary, args, build_dir):
     except json.JSONDecodeError as error:
         return False, f"bad case file: {error}"
 
-    command = [sys.executable, str(GENERATOR), "--case", str(case_file), "--out", str(vectors)]
+    generator = GENERATORS.get(case.get("generator"), GENERATOR)
+    command = [sys.executable, str(generator), "--case", str(case_file), "--out", str(vectors)]
     code, output, _ = run(command, args.gen_timeout, logs / f"{name}.gen.log")
     if code != 0:
         reason = "timed out" if code is None else f"exit {code}"
@@ -82,7 +84,7 @@ def run_case(name, binary, args, build_dir):
         f"+vectors={vectors}", f"+seed={args.seed}", f"+case={name}",
         f"+in_gap={case.get('in_gap', 'none')}", f"+out_ready={case.get('out_ready', 'high')}",
         "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}",
-    ]
+    ] + [f"+{plusarg}" for plusarg in args.plusarg]
     code, output, seconds = run([str(binary)] + plusargs, args.sim_timeout, logs / f"{name}.sim.log")
     summary = last_line(output, ("PASS ", "FAIL "))
     if code is None:
@@ -111,6 +113,8 @@ def main():
     parser.add_argument("--known-fail", action="append", default=[], metavar="NAME",
                         help="report this case separately when it fails")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--plusarg", action="append", default=[], metavar="ARG",
+                        help="extra simulator plusarg without the '+', e.g. script_trace")
     parser.add_argument("--build", default=str(ROOT / "build"), help="build directory")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--gen-timeout", type=int, default=1800)

@@ -7,6 +7,7 @@ module tb_top;
   localparam int unsigned DrainCycles = 3000;
   localparam longint SetupBound = 40000;
   localparam longint PollCycles = 25000;
+  localparam longint ScriptBound = 400000;
 
   logic                     clk;
   logic                     rst_n;
@@ -176,59 +177,240 @@ module tb_top;
     endcase
   endfunction
 
+  task automatic register_line(line_t tokens, string where);
+    string op = tokens[0].toupper();
+    logic [AxilAw-1:0] addr;
+    logic [AxilDw-1:0] want;
+    logic [AxilDw-1:0] mask;
+    logic [AxilDw-1:0] data;
+    logic [1:0] want_resp;
+    logic [1:0] resp;
+    if (tokens.size() < (op == "W" ? 3 : 4)) $fatal(1, "%s: too few fields", where);
+    addr = AxilAw'(to_hex(tokens[1]));
+    want = AxilDw'(to_hex(tokens[2]));
+    if (op == "W") begin
+      want_resp = to_resp(tokens, 3);
+      u_axil.write(addr, want, want_resp);
+      if (want_resp == 2'd0) shadow_write(addr, want);
+    end else if (op == "R") begin
+      mask = AxilDw'(to_hex(tokens[3]));
+      want_resp = to_resp(tokens, 4);
+      u_axil.read(addr, data, resp);
+      if (resp !== want_resp || (data & mask) !== (want & mask))
+        fail($sformatf(
+             "%s: 0x%04h reads 0x%08h resp %0d, expected 0x%08h resp %0d",
+             where,
+             addr,
+             data & mask,
+             resp,
+             want & mask,
+             want_resp
+             ));
+    end else if (op == "P") begin
+      longint deadline = cycle + PollCycles;
+      mask = AxilDw'(to_hex(tokens[3]));
+      do begin
+        u_axil.read(addr, data, resp);
+        if (cycle > deadline) begin
+          fail($sformatf(
+               "%s: 0x%04h still reads 0x%08h, waiting for 0x%08h",
+               where,
+               addr,
+               data & mask,
+               want & mask
+               ));
+          break;
+        end
+      end while ((data & mask) !== (want & mask) || resp !== 2'd0);
+    end else begin
+      $fatal(1, "%s: unknown operation '%s'", where, tokens[0]);
+    end
+  endtask
+
   task automatic run_setup();
     line_t lines[$];
     if (load_lines("setup.txt", lines) < 0) $fatal(1, "cannot open %s/setup.txt", vector_dir);
-    foreach (lines[i]) begin
-      string op = lines[i][0].toupper();
-      logic [AxilAw-1:0] addr;
-      logic [AxilDw-1:0] want;
-      logic [AxilDw-1:0] mask;
-      logic [AxilDw-1:0] data;
-      logic [1:0] want_resp;
-      logic [1:0] resp;
-      if (lines[i].size() < (op == "W" ? 3 : 4))
-        $fatal(1, "setup.txt line %0d: too few fields", i + 1);
-      addr = AxilAw'(to_hex(lines[i][1]));
-      want = AxilDw'(to_hex(lines[i][2]));
-      if (op == "W") begin
-        want_resp = to_resp(lines[i], 3);
-        u_axil.write(addr, want, want_resp);
-        if (want_resp == 2'd0) shadow_write(addr, want);
-      end else if (op == "R") begin
-        mask = AxilDw'(to_hex(lines[i][3]));
-        want_resp = to_resp(lines[i], 4);
-        u_axil.read(addr, data, resp);
-        if (resp !== want_resp || (data & mask) !== (want & mask))
+    foreach (lines[i]) register_line(lines[i], $sformatf("setup line %0d", i + 1));
+  endtask
+
+  // Directed scripts. Every line of script.txt is one action, run in order. A line
+  // that starts with '&' runs in the background until the next JOIN. Register lines
+  // are those of setup.txt, the others are:
+  //   PAGE label header page beats [change_beat header2] [nolast]
+  //   RSP label tag error epoch
+  //   REQ label tag step [limit]
+  //   NOREQ, WAIT cycles, AT label offset, MARK label, PKTS count [limit]
+  //   OUT 0|1, IRQ 0|1, AXIDELAY cycles, RESET cycles, JOIN, AFTER cycles action
+  //   CYCLE aw|w|ar|rsp label offset
+  logic [AxisW-1:0] page_beats[$];
+  int background = 0;
+  bit script_trace = 0;
+
+  function automatic int script_int(line_t tokens, int position, int fallback);
+    if (tokens.size() <= position) return fallback;
+    return int'(to_num(tokens[position]));
+  endfunction
+
+  task automatic script_page(line_t tokens, string where);
+    page_hdr_t header;
+    page_hdr_t changed;
+    int first;
+    int beats;
+    int change_at;
+    bit last_flag = 1'b1;
+    longint accepted;
+    header = page_hdr_t'(to_hex(tokens[2]));
+    first = int'(to_num(tokens[3])) * BeatsPerPage;
+    beats = int'(to_num(tokens[4]));
+    change_at = beats;
+    changed = header;
+    if (tokens.size() > 5 && tokens[tokens.size()-1] == "nolast") last_flag = 1'b0;
+    if (tokens.size() > 6 && tokens[5] != "nolast") begin
+      change_at = int'(to_num(tokens[5]));
+      changed   = page_hdr_t'(to_hex(tokens[6]));
+    end
+    if (first + BeatsPerPage > page_beats.size()) $fatal(1, "%s: no page %s", where, tokens[3]);
+    for (int b = 0; b < beats; b++) begin
+      u_chan.send_beat(page_beats[first+b%BeatsPerPage], last_flag && b == beats - 1,
+                       b < change_at ? header : changed, accepted);
+      if (b == 0) mark({tokens[1], ".first"}, accepted);
+    end
+    mark(tokens[1], accepted);
+  endtask
+
+  task automatic script_request(line_t tokens, string where);
+    int tag = int'(to_num(tokens[2]));
+    int step = int'(to_num(tokens[3]));
+    longint deadline = cycle + longint'(script_int(tokens, 4, 60000));
+    while (u_chan.script_requests.size() == 0 && cycle < deadline) @(negedge clk);
+    if (u_chan.script_requests.size() == 0) begin
+      fail($sformatf("%s: no read request for tag %0d step %0d", where, tag, step));
+      return;
+    end
+    if (u_chan.script_requests[0].tag != tag || u_chan.script_requests[0].step != step)
+      fail($sformatf(
+           "%s: read request for tag %0d step %0d, expected tag %0d step %0d",
+           where,
+           u_chan.script_requests[0].tag,
+           u_chan.script_requests[0].step,
+           tag,
+           step
+           ));
+    mark(tokens[1], u_chan.script_requests[0].at);
+    void'(u_chan.script_requests.pop_front());
+  endtask
+
+  task automatic script_reset(int cycles);
+    #(HalfPeriod / 2);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    u_chan.script_requests.delete();
+    #(HalfPeriod / 2);
+    rst_n = 1'b1;
+    mark("reset_end", cycle);
+  endtask
+
+  task automatic script_action(line_t tokens, string where);
+    string op = tokens[0].toupper();
+    if (script_trace) begin
+      string text = "";
+      foreach (tokens[k]) text = {text, " ", tokens[k]};
+      $display("[%0d] %s:%s", cycle, where, text);
+    end
+    case (op)
+      "W", "R", "P": register_line(tokens, where);
+      "PAGE": script_page(tokens, where);
+      "RSP": begin
+        rd_rsp_t rsp;
+        rsp.tag   = TagW'(to_num(tokens[2]));
+        rsp.error = to_num(tokens[3]) != 0;
+        rsp.epoch = EpochW'(to_num(tokens[4]));
+        u_chan.send_response(rsp);
+        mark(tokens[1], u_chan.last_rsp_cycle);
+      end
+      "REQ": script_request(tokens, where);
+      "NOREQ": begin
+        if (u_chan.script_requests.size() != 0)
           fail($sformatf(
-               "setup line %0d: 0x%04h reads 0x%08h resp %0d, expected 0x%08h resp %0d",
-               i + 1,
-               addr,
-               data & mask,
-               resp,
-               want & mask,
-               want_resp
+               "%s: read request for tag %0d step %0d at cycle %0d",
+               where,
+               u_chan.script_requests[0].tag,
+               u_chan.script_requests[0].step,
+               u_chan.script_requests[0].at
                ));
-      end else if (op == "P") begin
-        longint deadline = cycle + PollCycles;
-        mask = AxilDw'(to_hex(lines[i][3]));
-        do begin
-          u_axil.read(addr, data, resp);
-          if (cycle > deadline) begin
-            fail($sformatf(
-                 "setup line %0d: 0x%04h still reads 0x%08h, waiting for 0x%08h",
-                 i + 1,
-                 addr,
-                 data & mask,
-                 want & mask
-                 ));
-            break;
+      end
+      "WAIT": repeat (int'(to_num(tokens[1]))) @(negedge clk);
+      "AT": begin
+        longint due = event_cycle(tokens[1]) + longint'(to_num(tokens[2]));
+        if (cycle > due) fail($sformatf("%s: cycle %0d already past %0d", where, cycle, due));
+        while (cycle < due) @(negedge clk);
+      end
+      "MARK": mark(tokens[1], cycle);
+      "PKTS": begin
+        int count = int'(to_num(tokens[1]));
+        longint deadline = cycle + longint'(script_int(tokens, 2, 60000));
+        while (vy_scoreboard::received < count && cycle < deadline) @(negedge clk);
+        if (vy_scoreboard::received < count)
+          fail($sformatf(
+               "%s: %0d packets by cycle %0d, expected %0d",
+               where,
+               vy_scoreboard::received,
+               cycle,
+               count
+               ));
+      end
+      "IRQ": if (irq !== (to_num(tokens[1]) != 0)) fail($sformatf("%s: irq_o is %b", where, irq));
+      "OUT": out_hold = to_num(tokens[1]) == 0;
+      "AFTER": begin
+        line_t rest = tokens;
+        repeat (int'(to_num(tokens[1]))) @(negedge clk);
+        rest.pop_front();
+        rest.pop_front();
+        script_action(rest, where);
+      end
+      "AXIDELAY": u_axil.max_delay = int'(to_num(tokens[1]));
+      "RESET": script_reset(int'(to_num(tokens[1])));
+      "JOIN": while (background > 0) @(negedge clk);
+      "CYCLE": begin
+        string what = tokens[1];
+        longint want = event_cycle(tokens[2]) + longint'(to_num(tokens[3]));
+        longint seen = what == "aw" ? u_axil.aw_cycle : what == "w" ? u_axil.w_cycle :
+            what == "ar" ? u_axil.ar_cycle : u_chan.last_rsp_cycle;
+        if (seen != want)
+          fail($sformatf("%s: %s transfer at cycle %0d, expected %0d", where, what, seen, want));
+      end
+      default: $fatal(1, "%s: unknown action '%s'", where, tokens[0]);
+    endcase
+    if (script_trace && (op == "PAGE" || op == "REQ" || op == "RSP"))
+      $display("[%0d] %s: %s at cycle %0d", cycle, where, tokens[1], events[tokens[1]]);
+    progress();
+  endtask
+
+  task automatic run_script();
+    line_t lines[$];
+    line_t beats[$];
+    if (load_lines("script.txt", lines) < 0) $fatal(1, "cannot open %s/script.txt", vector_dir);
+    if (load_lines("pages.txt", beats) < 0) $fatal(1, "cannot open %s/pages.txt", vector_dir);
+    foreach (beats[i]) page_beats.push_back(AxisW'(to_hex(beats[i][0])));
+    foreach (lines[i]) begin
+      line_t tokens = lines[i];
+      string where = $sformatf("script line %0d", i + 1);
+      if (tokens[0] == "&") begin
+        tokens.pop_front();
+        background++;
+        fork
+          begin
+            script_action(tokens, where);
+            background--;
           end
-        end while ((data & mask) !== (want & mask) || resp !== 2'd0);
+        join_none
+        #0;
       end else begin
-        $fatal(1, "setup.txt line %0d: unknown operation '%s'", i + 1, lines[i][0]);
+        script_action(tokens, where);
       end
     end
+    while (background > 0) @(negedge clk);
   endtask
 
   // Summary
@@ -295,6 +477,8 @@ module tb_top;
     if (!$value$plusargs("case=%s", case_name)) case_name = vector_dir;
     if ($value$plusargs("in_gap=%s", option)) in_gap_random = option == "random";
     if ($value$plusargs("out_ready=%s", option)) out_ready_random = option == "random";
+    script_mode = has_file("script.txt");
+    script_trace = $test$plusargs("script_trace");
     rng = seed_for(seed, 0);
     u_axil.seed(seed);
     u_sink.seed(seed);
@@ -314,9 +498,11 @@ module tb_top;
 
     run_setup();
     watchdog_bound = vy_latency::progress_bound(u_chan.max_gap) + (out_ready_random ? 4000 : 0);
-    u_chan.start();
+    if (script_mode) watchdog_bound = ScriptBound;
+    else u_chan.start();
 
-    while (!(vy_scoreboard::all_received() && u_chan.all_served())) @(negedge clk);
+    if (script_mode) run_script();
+    else while (!(vy_scoreboard::all_received() && u_chan.all_served())) @(negedge clk);
 
     // No packet or request may follow
     repeat (DrainCycles) @(negedge clk);
@@ -324,7 +510,8 @@ module tb_top;
     vy_scoreboard::final_check();
     u_chan.final_check();
     u_sink.final_check();
-    vy_latency::run();
+    if (script_mode) vy_latency::run_timeline();
+    else vy_latency::run();
     finish_run("");
   end
 

@@ -37,6 +37,11 @@ module vy_axil_master
   int ar_done = 0;
   int r_done = 0;
 
+  // Cycle of the last accepted address or data beat
+  longint aw_cycle = -1;
+  longint w_cycle = -1;
+  longint ar_cycle = -1;
+
   function automatic void seed(int unsigned value);
     rng = seed_for(value, 1);
   endfunction
@@ -63,6 +68,7 @@ module vy_axil_master
     do begin
       #1ps;
       accepted = awready_i;
+      aw_cycle = cycle;
       @(negedge clk_i);
     end while (!accepted);
     awvalid_o = 1'b0;
@@ -80,6 +86,7 @@ module vy_axil_master
     do begin
       #1ps;
       accepted = wready_i;
+      w_cycle  = cycle;
       @(negedge clk_i);
     end while (!accepted);
     wvalid_o = 1'b0;
@@ -112,6 +119,7 @@ module vy_axil_master
     do begin
       #1ps;
       accepted = arready_i;
+      ar_cycle = cycle;
       @(negedge clk_i);
     end while (!accepted);
     arvalid_o = 1'b0;

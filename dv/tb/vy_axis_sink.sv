@@ -39,6 +39,7 @@ module vy_axis_sink
 
   // Ready pattern: bursts of random density and, now and then, a long stall
   function automatic logic next_ready();
+    if (out_hold) return 1'b0;
     if (!out_ready_random) return 1'b1;
     if (stall_left > 0) begin
       stall_left--;

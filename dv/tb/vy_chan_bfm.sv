@@ -54,6 +54,16 @@ module vy_chan_bfm
 
   request_t requests[$];
   response_t responses[$];
+
+  // Requests seen in script mode, consumed by the script in order
+  typedef struct {
+    int tag;
+    int step;
+    longint at;
+  } seen_request_t;
+
+  seen_request_t script_requests[$];
+  longint last_rsp_cycle = -1;
   bit outstanding[NumTags] = '{default: 0};
   int step0_sent_by_tag[NumTags] = '{default: 0};
 
@@ -141,6 +151,13 @@ module vy_chan_bfm
   endfunction
 
   function automatic void final_check();
+    foreach (script_requests[i])
+    fail($sformatf(
+         "read request for tag %0d step %0d at cycle %0d was not expected",
+         script_requests[i].tag,
+         script_requests[i].step,
+         script_requests[i].at
+         ));
     foreach (reads[i])
     if (!reads[i].served)
       fail($sformatf(
@@ -267,13 +284,15 @@ module vy_chan_bfm
   rd_req_t req_q;
 
   always @(negedge clk_i) begin
-    if (started) rd_req_ready_o = rnd(rng_request) % 3 == 0;
+    if (script_mode) rd_req_ready_o = 1'b1;
+    else if (started) rd_req_ready_o = rnd(rng_request) % 3 == 0;
     #1ps;
     if (!rst_ni) begin
       if (rd_req_valid_i !== 1'b0) fail("rd_req_valid_o not low during reset");
       if (s_axis_tready_i !== 1'b0) fail("s_axis_tready_o not low during reset");
       if (rd_rsp_ready_i !== 1'b0) fail("rd_rsp_ready_o not low during reset");
       req_valid_q = 1'b0;
+      outstanding = '{default: 0};
     end else begin
       if ($isunknown(rd_req_valid_i) || $isunknown(s_axis_tready_i))
         fail("rd_req_valid_o or s_axis_tready_o unknown");
@@ -316,6 +335,15 @@ module vy_chan_bfm
            "read request for tag %0d while its previous request is outstanding", request.tag));
     outstanding[request.tag] = 1'b1;
 
+    if (script_mode) begin
+      seen_request_t seen;
+      seen.tag  = int'(request.tag);
+      seen.step = int'(request.step);
+      seen.at   = cycle;
+      script_requests.push_back(seen);
+      return;
+    end
+
     index = find_requested(int'(request.tag), int'(request.step));
     foreach (requests[i]) if (requests[i].read_index == index) index = -1;
     if (index < 0) begin
@@ -329,6 +357,24 @@ module vy_chan_bfm
     entry.epoch = request.epoch;
     requests.push_back(entry);
   endfunction
+
+  // Script responses, driven like the input stream. The tag's request is closed only by
+  // a response of the current epoch.
+  task automatic send_response(rd_rsp_t rsp);
+    bit accepted;
+    rd_rsp_valid_o = 1'b1;
+    rd_rsp_o = rsp;
+    do begin
+      #1ps;
+      accepted = rd_rsp_ready_i === 1'b1;
+      last_rsp_cycle = cycle;
+      @(negedge clk_i);
+    end while (!accepted);
+    if (rsp.epoch == epoch) outstanding[rsp.tag] = 1'b0;
+    progress();
+    rd_rsp_valid_o = 1'b0;
+    rd_rsp_o = rd_rsp_t'(rnd(rng_response));
+  endtask
 
   // Read responses
   initial begin : respond

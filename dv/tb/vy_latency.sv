@@ -218,6 +218,82 @@ package vy_latency;
 
   endfunction
 
+  // Decode timeline of a directed script, from timeline.txt. "DEC read profile iterations
+  // packet" is one decode in decode order, with the label of its read and the index of
+  // its packet in expect.txt, or -1 when it ends without a decode packet. "RESET" frees
+  // both channel pages and the core.
+  function automatic void run_timeline();
+    line_t lines[$];
+    longint page_free[2] = '{Never, Never};
+    longint previous_end = Never;
+    longint buffer_busy = Never;
+    if (load_lines("timeline.txt", lines) < 0) begin
+      skipped = "no timeline.txt";
+      return;
+    end
+    if (lines.size() == 0) skipped = "no decode listed";
+    foreach (lines[i]) begin
+      string read;
+      int profile;
+      int iterations;
+      int index;
+      int page;
+      longint last_beat;
+      longint ready;
+      longint start;
+      longint finish;
+      if (lines[i][0] == "RESET") begin
+        page_free = '{Never, Never};
+        previous_end = Never;
+        buffer_busy = Never;
+        continue;
+      end
+      if (lines[i][0] != "DEC" || lines[i].size() < 5)
+        $fatal(1, "timeline.txt line %0d: expected a DEC or RESET line", i + 1);
+      read = lines[i][1];
+      profile = int'(to_num(lines[i][2]));
+      iterations = int'(to_num(lines[i][3]));
+      index = lines[i][4] == "-1" ? -1 : int'(to_num(lines[i][4]));
+      if (!events.exists(read)) begin
+        fail($sformatf("latency: read '%s' of timeline.txt was never sent", read));
+        return;
+      end
+      last_beat = events[read];
+
+      page = page_free[0] <= page_free[1] ? 0 : 1;
+      ready = (last_beat > page_free[page] ? last_beat : page_free[page]) + t_conv;
+      start = ready > previous_end + 1 ? ready : previous_end + 1;
+      finish = start + t_head + longint'(iterations) * t_iter[profile] + t_tail[profile] - 2;
+      if (index >= 0 && finish <= buffer_busy) finish = buffer_busy + 1;
+      page_free[page] = finish;
+      previous_end = finish;
+
+      if (index >= 0) begin
+        longint want = finish + 2;
+        longint seen = vy_scoreboard::expected[index].first_beat;
+        checked++;
+        if (!vy_scoreboard::expected[index].received || seen != want) begin
+          deviations++;
+          fail($sformatf(
+               "%s: first output beat at cycle %0d, expected %0d (deviation %0d)\n    read %s last beat %0d, ready %0d, start %0d, %0d iterations",
+               vy_scoreboard::describe(
+                   index
+               ),
+               seen,
+               want,
+               seen - want,
+               read,
+               last_beat,
+               ready,
+               start,
+               iterations
+               ));
+        end
+        buffer_busy = seen + longint'(vy_scoreboard::expected[index].nbeats);
+      end
+    end
+  endfunction
+
   function automatic string figures();
     string text = "";
     foreach (idle_fit[p]) begin

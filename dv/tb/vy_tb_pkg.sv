@@ -19,6 +19,11 @@ package vy_tb_pkg;
   bit in_gap_random = 0;
   bit out_ready_random = 0;
 
+  // Directed scripts: output ready held low on request, and named event cycles
+  bit script_mode = 0;
+  bit out_hold = 0;
+  longint events[string];
+
   // Read completions, in input stream order
   typedef struct {
     int tag;
@@ -137,6 +142,26 @@ package vy_tb_pkg;
     end
     $fclose(fd);
     return lines.size();
+  endfunction
+
+  function automatic bit has_file(string name);
+    int fd = $fopen({vector_dir, "/", name}, "r");
+    if (fd == 0) return 1'b0;
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  // Named event cycles of a script
+  function automatic void mark(string label, longint at);
+    events[label] = at;
+  endfunction
+
+  function automatic longint event_cycle(string label);
+    if (!events.exists(label)) begin
+      fail($sformatf("script: no event named '%s' yet", label));
+      return -1;
+    end
+    return events[label];
   endfunction
 
 endpackage

@@ -1,0 +1,912 @@
+#!/usr/bin/env python3
+"""Write the directed job-flow script of one jobs_* case for the top-level testbench."""
+
+import argparse
+import hashlib
+import json
+import sys
+from dataclasses import dataclass
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from vy_model import channel, ems, schedule  # noqa: E402
+from vy_model.encoder import Encoder, symbol_bits  # noqa: E402
+from vy_model.profiles import load as load_profile, validate  # noqa: E402
+
+# Register map
+REG_ID = 0x000
+REG_CTRL = 0x004
+REG_STATUS = 0x008
+REG_IRQ_STATUS = 0x00C
+REG_IRQ_ENABLE = 0x010
+REG_GAMMA = 0x014
+REG_ITER_MAX = 0x018
+REG_READ_TIMEOUT = 0x01C
+REG_WAIT_LIMIT = 0x020
+REG_ABORT = 0x024
+REG_OFS_STEP1 = 0x028
+REG_OFS_STEP2_LO = 0x02C
+REG_OFS_STEP2_HI = 0x030
+REG_LLR_STEP0 = 0x040
+REG_LLR_STEP1 = 0x044
+REG_LLR_STEP2_LO = 0x048
+REG_LLR_STEP2_HI = 0x04C
+REG_CNT = dict(page_drop=0x060, rsp_drop=0x064, rsp_late=0x068, decode=0x06C,
+               proto_err=0x070, timeout=0x074)
+ID_VALUE = 0x5659_0100
+ABORT_ALL = 0x100
+
+IRQ_PACKET = 1 << 0
+IRQ_PROTO_ERR = 1 << 1
+IRQ_COMMIT_DONE = 1 << 2
+IRQ_COMMIT_ERR = 1 << 3
+
+RESET_VALUES = {
+    REG_CTRL: 0, REG_STATUS: 0, REG_IRQ_STATUS: 0, REG_IRQ_ENABLE: 0, REG_GAMMA: 0x0808,
+    REG_ITER_MAX: 0x000A0A0A, REG_READ_TIMEOUT: 0, REG_WAIT_LIMIT: 0, REG_OFS_STEP1: 0,
+    REG_OFS_STEP2_LO: 0, REG_OFS_STEP2_HI: 0, REG_LLR_STEP0: 0x00003010,
+    REG_LLR_STEP1: 0x28380818, REG_LLR_STEP2_LO: 0x040C141C, REG_LLR_STEP2_HI: 0x242C343C,
+}
+
+SUCCESS, FAIL, ABORTED, TIMEOUT, READ_ERROR, INPUT_ERROR, BAD_PROFILE = range(7)
+BEATS = 72
+
+# Channel quality of the codewords: good ones converge in an iteration or two, bad ones
+# never converge within the limits used here
+GOOD_SNR = 15.0
+BAD_SNR = 8.0
+TABLE_SNR = 12.6
+
+
+def prof_rows(p):
+    return 0x100 + 0x20 * p
+
+
+def prof_commit(p):
+    return 0x104 + 0x20 * p
+
+
+def prof_status(p):
+    return 0x108 + 0x20 * p
+
+
+def prof_timing(p):
+    return 0x10C + 0x20 * p
+
+
+def prof_entry(p, r, e):
+    return 0x1000 + 0x400 * p + 0x80 * r + 4 * e
+
+
+def prof_deg(p, r):
+    return 0x107C + 0x400 * p + 0x80 * r
+
+
+def seed_of(word):
+    return int.from_bytes(hashlib.sha256(word.encode()).digest()[:8], "little")
+
+
+def pack(values, mask=0xFF):
+    word = 0
+    for k, v in enumerate(values):
+        word |= (int(v) & mask) << (8 * k)
+    return word
+
+
+def header(tag, step, strobe=0, profile=0, last_step=0, epoch=0):
+    return tag | step << 5 | strobe << 7 | profile << 10 | last_step << 12 | epoch << 14
+
+
+def payload_beats(symbols):
+    sym = np.asarray(symbols, dtype=np.uint8).reshape(-1, 32)
+    packed = (sym[:, 0::2] | (sym[:, 1::2] << 4)).astype(np.uint8)
+    return [int.from_bytes(row.tobytes(), "little") for row in packed]
+
+
+@dataclass
+class Word:
+    index: int
+    snr_db: float
+    payload: np.ndarray
+    voltage: np.ndarray
+
+
+class Script:
+    def __init__(self, name, seed_word):
+        self.name = name
+        self.seed = seed_of(seed_word)
+        self.profile = load_profile("default")
+        self.timing = schedule.profile_timing(self.profile)
+        self.encoder = Encoder(self.profile)
+        self.offsets = channel.DEFAULT_OFFSETS
+        ch = channel.TlcChannel(TABLE_SNR)
+        self.tables = {s: ch.llr_table(self.offsets[s], 4.0) for s in (0, 1, 2)}
+        self.iter_max = [10, 10, 10]
+        self.gamma = (8, 8)
+        self.epoch = 0
+        self.lines = []
+        self.setup = None
+        self.beats = []
+        self.page_index = {}
+        self.packets = []
+        self.timeline = []
+        self.counters = dict.fromkeys(REG_CNT, 0)
+        self.words = 0
+        self.labels = set()
+        self.profiles_timed = {0}
+
+    # Codewords
+
+    def word(self, snr_db):
+        self.words += 1
+        rng = np.random.default_rng([self.seed, 7, self.words])
+        payload = self.encoder.random_payload(rng, 1)[0]
+        code = self.encoder.encode(payload[None])[0]
+        voltage = channel.TlcChannel(snr_db).write(rng, symbol_bits(code))
+        return Word(self.words, snr_db, payload, voltage)
+
+    def strobes(self, word, step):
+        pages, regions = channel.TlcChannel(word.snr_db).read(word.voltage, self.offsets[step])
+        return pages, regions
+
+    def decode(self, word, step, limit=None):
+        _, regions = self.strobes(word, step)
+        limit = self.iter_max[step] if limit is None else limit
+        values = ems.table_values(regions, self.tables[step])[None]
+        res = ems.decode(self.profile, values, self.gamma[0], self.gamma[1], limit, workers=1)
+        return dict(success=bool(res.success[0]), iterations=int(res.iterations[0]),
+                    corrected=int(res.corrected[0]), decisions=res.decisions[0])
+
+    def good(self, most_iterations=2):
+        """A codeword that decodes at step 0 within the current limit."""
+        while True:
+            w = self.word(GOOD_SNR)
+            r = self.decode(w, 0)
+            if r["success"] and r["iterations"] <= most_iterations:
+                return w, r
+
+    def bad(self, iterations):
+        """A codeword that is still wrong after the given number of step-0 iterations."""
+        while True:
+            w = self.word(BAD_SNR)
+            if not self.decode(w, 0, iterations)["success"]:
+                return w
+
+    # Script lines
+
+    def add(self, *fields):
+        self.lines.append(" ".join(str(f) for f in fields))
+
+    def background(self, *fields):
+        self.add("&", *fields)
+
+    def write(self, addr, data, resp=None):
+        self.add("W", f"{addr:04x}", f"{data:08x}", *([resp] if resp else []))
+
+    def read(self, addr, data, mask=0xFFFFFFFF, resp=None):
+        self.add("R", f"{addr:04x}", f"{data:08x}", f"{mask:08x}", *([resp] if resp else []))
+
+    def poll(self, addr, data, mask):
+        self.add("P", f"{addr:04x}", f"{data:08x}", f"{mask:08x}")
+
+    def label(self, name):
+        if name in self.labels:
+            raise ValueError(f"{self.name}: label {name} used twice")
+        self.labels.add(name)
+        return name
+
+    def page(self, bits):
+        beats = channel.page_bits(bits)
+        key = tuple(beats)
+        if key not in self.page_index:
+            self.page_index[key] = len(self.page_index)
+            self.beats += beats
+        return self.page_index[key]
+
+    def send_read(self, name, word, tag, step, profile=0, last_step=0, epoch=None,
+                  strobes=None):
+        """Pages of one read, the label names the last page."""
+        epoch = self.epoch if epoch is None else epoch
+        pages, _ = self.strobes(word, step)
+        order = range(len(pages)) if strobes is None else strobes
+        for n, k in enumerate(order):
+            label = name if n == len(order) - 1 else f"{name}.{k}"
+            self.add("PAGE", self.label(label),
+                     f"{header(tag, step, k, profile, last_step, epoch):05x}",
+                     self.page(pages[k]), BEATS)
+        return name
+
+    def raw_page(self, name, word, hdr, beats=BEATS, change=None, last=True):
+        pages, _ = self.strobes(word, 0)
+        fields = ["PAGE", self.label(name), f"{hdr:05x}", self.page(pages[0]), beats]
+        if change:
+            fields += [change[0], f"{change[1]:05x}"]
+        if not last:
+            fields.append("nolast")
+        self.add(*fields)
+
+    def response(self, tag, error=0, epoch=None, name=None):
+        epoch = self.epoch if epoch is None else epoch
+        name = name or f"rsp{len(self.lines)}"
+        self.add("RSP", self.label(name), tag, error, epoch)
+
+    def request(self, tag, step, name=None, limit=None):
+        name = name or f"req{len(self.lines)}"
+        self.add("REQ", self.label(name), tag, step, *([limit] if limit else []))
+        return name
+
+    def packets_seen(self, limit=None):
+        self.add("PKTS", len(self.packets), *([limit] if limit else []))
+
+    # Expected results
+
+    def expect(self, tag, outcome, step=0, profile=0, result=None):
+        if result is None:
+            self.packets.append(dict(tag=tag, outcome=outcome, step=step, iterations=0,
+                                     corrected=0, profile=profile, beats=[]))
+        else:
+            k = self.profile.payload_symbols
+            self.packets.append(dict(tag=tag, outcome=outcome, step=step,
+                                     iterations=result["iterations"],
+                                     corrected=result["corrected"], profile=profile,
+                                     beats=payload_beats(result["decisions"][:k])))
+        return len(self.packets) - 1
+
+    def expect_decode(self, tag, result, step=0, profile=0):
+        outcome = SUCCESS if result["success"] else FAIL
+        return self.expect(tag, outcome, step, profile, result)
+
+    def decoded(self, read, iterations, packet=-1, profile=0):
+        self.timeline.append(f"DEC {read} {profile} {iterations} {packet}")
+        self.counters["decode"] += 1
+
+    def timeline_reset(self):
+        self.timeline.append("RESET")
+
+    def check_counters(self):
+        for name, addr in REG_CNT.items():
+            self.read(addr, self.counters[name])
+
+    def live_jobs(self, count):
+        self.read(REG_STATUS, count << 8, 0x3F00)
+
+    # Firmware
+
+    def load_profile(self, slot, rows=None, degrees=None, words=None):
+        if rows is None:
+            rows, degrees, words = self.profile.register_words()
+        self.write(prof_rows(slot), rows)
+        for r in range(len(degrees)):
+            self.write(prof_deg(slot, r), degrees[r])
+            for e, w in enumerate(words[r]):
+                self.write(prof_entry(slot, r, e), w)
+
+    def commit_good(self, slot):
+        self.write(prof_commit(slot), 1)
+        self.poll(prof_status(slot), 0x1, 0x3)
+        self.read(prof_status(slot), 0x1, 0xF3)
+        t = self.timing
+        self.read(prof_timing(slot), t.t_iter | t.t_fixed << 16)
+        self.read(REG_IRQ_STATUS, IRQ_COMMIT_DONE, IRQ_COMMIT_DONE)
+        self.write(REG_IRQ_STATUS, IRQ_COMMIT_DONE)
+        self.profiles_timed.add(slot)
+
+    def firmware(self, epoch, iter_max=None):
+        """Reload after reset: profile 0, configuration, new epoch, then enable."""
+        self.read(REG_ID, ID_VALUE)
+        self.load_profile(0)
+        self.commit_good(0)
+        self.write(REG_GAMMA, self.gamma[0] | self.gamma[1] << 8)
+        self.set_iter_max(iter_max or self.iter_max)
+        self.write(REG_OFS_STEP1, pack(self.offsets[1]))
+        self.write(REG_OFS_STEP2_LO, pack(self.offsets[2][:4]))
+        self.write(REG_OFS_STEP2_HI, pack(self.offsets[2][4:]))
+        self.write(REG_LLR_STEP0, pack(self.tables[0], 0x3F))
+        self.write(REG_LLR_STEP1, pack(self.tables[1], 0x3F))
+        self.write(REG_LLR_STEP2_LO, pack(self.tables[2][:4], 0x3F))
+        self.write(REG_LLR_STEP2_HI, pack(self.tables[2][4:], 0x3F))
+        self.write(REG_CTRL, epoch << 8)
+        self.write(REG_CTRL, epoch << 8 | 1)
+        self.epoch = epoch
+
+    def set_iter_max(self, limits):
+        self.iter_max = list(limits)
+        self.write(REG_ITER_MAX, limits[0] | limits[1] << 8 | limits[2] << 16)
+
+    def begin(self, epoch, iter_max=None):
+        """The first firmware load goes to setup.txt, the rest of the case to script.txt."""
+        self.firmware(epoch, iter_max)
+        self.setup, self.lines = self.lines, []
+
+    # Latency helpers
+
+    def decode_end(self, iterations):
+        """Cycles from the last beat of an idle read to the end decision after the
+        given number of iterations."""
+        t = self.timing
+        return t.t_conv + t.t_head + iterations * t.t_iter + t.t_tail - 2
+
+    def mid_iteration(self, iterations):
+        """Cycles from the last beat of an idle read to a point inside the given
+        iteration, before the issue of that iteration ends and after the end decision
+        of the iteration before it."""
+        t = self.timing
+        return t.t_conv + t.t_head + iterations * t.t_iter - 120
+
+    # Files
+
+    def files(self):
+        t = self.timing
+        timing = [f"PROFILE {p} {t.t_iter} {t.t_head} {t.t_tail} {t.t_conv} {t.k_cols}"
+                  for p in sorted(self.profiles_timed)]
+        expect = []
+        for p in self.packets:
+            expect.append(f"PKT {p['tag']} {p['outcome']} {p['step']} {p['iterations']} "
+                          f"{p['corrected']} {p['profile']} {len(p['beats'])}")
+            expect += [f"{b:032x}" for b in p["beats"]]
+        return {
+            "setup.txt": self.setup,
+            "script.txt": self.lines,
+            "pages.txt": [f"{b:032x}" for b in self.beats],
+            "expect.txt": expect,
+            "timeline.txt": self.timeline,
+            "timing.txt": timing,
+            "reads.txt": [],
+        }
+
+
+# Scenarios
+
+def jobs_abort(s):
+    s.begin(epoch=5, iter_max=[2, 10, 10])
+
+    # A job waiting for a step-1 read that is never served ends at once
+    w = s.bad(2)
+    s.send_read("a0", w, tag=1, step=0, last_step=1)
+    s.decoded("a0", 2)
+    s.request(1, 1)
+    s.add("WAIT", 50)
+    s.live_jobs(1)
+    s.write(REG_ABORT, 1)
+    s.expect(1, ABORTED, step=1)
+    s.packets_seen(limit=200)
+    s.add("NOREQ")
+    s.response(1)
+    s.live_jobs(0)
+    s.check_counters()
+
+    # A job in decode at step 0 ends at the next iteration end, status only. Its last
+    # step is 1, so no read request may follow.
+    s.set_iter_max([63, 10, 10])
+    abort_in_decode(s, "b", tag=2, last_step=1)
+
+    # An abort after the packet is ignored, and the tag decodes normally again
+    w, r = s.good()
+    s.send_read("c0", w, tag=3, step=0)
+    s.decoded("c0", r["iterations"], s.expect_decode(3, r))
+    s.packets_seen()
+    s.write(REG_ABORT, 3)
+    s.add("WAIT", 100)
+    w, r = s.good()
+    s.send_read("c1", w, tag=3, step=0)
+    s.decoded("c1", r["iterations"], s.expect_decode(3, r))
+    s.packets_seen()
+    s.add("NOREQ")
+    s.check_counters()
+
+    # The same abort of a decode at the job's last allowed step
+    abort_in_decode(s, "d", tag=4, last_step=0)
+    w, r = s.good()
+    s.send_read("d1", w, tag=4, step=0)
+    s.decoded("d1", r["iterations"], s.expect_decode(4, r))
+    s.packets_seen()
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def abort_in_decode(s, name, tag, last_step):
+    w = s.bad(5)
+    s.timeline_reset()
+    s.send_read(f"{name}0", w, tag=tag, step=0, last_step=last_step)
+    s.add("AT", f"{name}0", s.mid_iteration(3))
+    s.write(REG_ABORT, tag)
+    s.decoded(f"{name}0", 3)
+    s.expect(tag, ABORTED, step=0)
+    s.packets_seen(limit=2000)
+    s.add("NOREQ")
+
+
+def jobs_abort_all(s):
+    s.begin(epoch=6, iter_max=[63, 10, 10])
+
+    # One job in decode, one waiting for the core and one waiting for a channel page.
+    # The next two jobs wait for the core and the page of the aborted decode.
+    w = s.bad(4)
+    s.send_read("d0", w, tag=4, step=0, last_step=1)
+    w, _ = s.good()
+    s.send_read("d1", w, tag=5, step=0)
+    w, _ = s.good()
+    s.send_read("d2", w, tag=6, step=0)
+    s.live_jobs(3)
+    s.add("AT", "d0", s.mid_iteration(2))
+    s.write(REG_ABORT, ABORT_ALL)
+    s.decoded("d0", 2)
+    for tag in (4, 5, 6):
+        s.expect(tag, ABORTED, step=0)
+    for tag, name in ((8, "e0"), (9, "f0")):
+        w, r = s.good()
+        s.send_read(name, w, tag=tag, step=0)
+        s.decoded(name, r["iterations"], s.expect_decode(tag, r))
+    s.packets_seen(limit=5000)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.read(prof_status(0), 0x1, 0x3F03)
+    s.check_counters()
+
+    # Abort of a job whose step-1 read is loading, the rest of the read is drained
+    s.set_iter_max([1, 10, 10])
+    w = s.bad(1)
+    s.timeline_reset()
+    s.send_read("g0", w, tag=10, step=0, last_step=1)
+    s.decoded("g0", 1)
+    s.request(10, 1)
+    s.send_read("g1", w, tag=10, step=1, last_step=1, strobes=[0])
+    s.write(REG_ABORT, 10)
+    s.expect(10, ABORTED, step=1)
+    s.packets_seen(limit=400)
+    s.send_read("g2", w, tag=10, step=1, last_step=1, strobes=[1, 2])
+    s.counters["page_drop"] += 2
+    s.response(10)
+    w, r = s.good(1)
+    s.send_read("g3", w, tag=11, step=0)
+    s.decoded("g3", r["iterations"], s.expect_decode(11, r))
+    s.packets_seen()
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def jobs_read(s):
+    s.begin(epoch=9, iter_max=[1, 1, 10])
+
+    # Error response before any page
+    w = s.bad(1)
+    s.send_read("a0", w, tag=1, step=0, last_step=2)
+    s.decoded("a0", 1)
+    s.request(1, 1)
+    s.response(1, error=1)
+    s.expect(1, READ_ERROR, step=1)
+    s.packets_seen(limit=300)
+    s.check_counters()
+
+    # Error response after a complete read is counted and the job goes on
+    w = s.bad(1)
+    s.timeline_reset()
+    s.send_read("b0", w, tag=2, step=0, last_step=1)
+    s.decoded("b0", 1)
+    s.request(2, 1)
+    s.send_read("b1", w, tag=2, step=1, last_step=1)
+    s.response(2, error=1)
+    r = s.decode(w, 1)
+    s.decoded("b1", r["iterations"], s.expect_decode(2, r, step=1))
+    s.counters["rsp_late"] += 1
+    s.packets_seen()
+    s.check_counters()
+
+    # Error response inside an incomplete step-2 read, then a step-0 page of another tag
+    while True:
+        w = s.bad(1)
+        if not s.decode(w, 1)["success"]:
+            break
+    s.timeline_reset()
+    s.send_read("c0", w, tag=3, step=0, last_step=2)
+    s.decoded("c0", 1)
+    s.request(3, 1)
+    s.send_read("c1", w, tag=3, step=1, last_step=2)
+    s.response(3)
+    s.decoded("c1", 1)
+    s.request(3, 2)
+    s.send_read("c2", w, tag=3, step=2, last_step=2, strobes=[0, 1, 2, 3])
+    s.response(3, error=1)
+    s.expect(3, READ_ERROR, step=2)
+    s.packets_seen(limit=300)
+    w, r = s.good()
+    s.send_read("d0", w, tag=4, step=0)
+    s.decoded("d0", r["iterations"], s.expect_decode(4, r))
+    s.packets_seen()
+    s.check_counters()
+
+    # Responses for a tag with no outstanding request, and of another epoch
+    s.response(20)
+    s.counters["rsp_drop"] += 1
+    w = s.bad(1)
+    s.timeline_reset()
+    s.send_read("e0", w, tag=5, step=0, last_step=1)
+    s.decoded("e0", 1)
+    s.request(5, 1)
+    s.response(5, error=1, epoch=(s.epoch + 1) % 16)
+    s.counters["rsp_drop"] += 1
+    s.add("WAIT", 20)
+    s.live_jobs(1)
+    s.send_read("e1", w, tag=5, step=1, last_step=1)
+    s.response(5)
+    r = s.decode(w, 1)
+    s.decoded("e1", r["iterations"], s.expect_decode(5, r, step=1))
+    s.packets_seen()
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def jobs_timer(s):
+    s.begin(epoch=12, iter_max=[1, 1, 10])
+
+    # READ_TIMEOUT ends a lost step-1 read. The request stays outstanding, and its late
+    # pages and response come after the tag has a new step-0 job.
+    s.write(REG_READ_TIMEOUT, 2000)
+    lost = s.bad(1)
+    s.send_read("a0", lost, tag=6, step=0, last_step=1)
+    s.decoded("a0", 1)
+    s.request(6, 1)
+    s.expect(6, TIMEOUT, step=1)
+    s.packets_seen(limit=2600)
+    s.counters["timeout"] += 1
+    s.write(REG_READ_TIMEOUT, 0)
+    w, r = s.good()
+    s.timeline_reset()
+    s.send_read("a1", w, tag=6, step=0)
+    s.decoded("a1", r["iterations"], s.expect_decode(6, r))
+    s.send_read("a2", lost, tag=6, step=1, last_step=1)
+    s.counters["page_drop"] += 3
+    s.response(6)
+    s.packets_seen()
+    s.add("NOREQ")
+    s.check_counters()
+
+    # Long output back-pressure with a short READ_TIMEOUT: the timer is frozen while
+    # the input is stalled or carries other reads
+    s.write(REG_READ_TIMEOUT, 600)
+    s.add("OUT", 0)
+    slow = s.bad(1)
+    s.timeline_reset()
+    s.send_read("b0", slow, tag=7, step=0, last_step=1)
+    s.request(7, 1)
+    s.counters["decode"] += 1
+    for tag in (8, 9, 10, 11):
+        w, r = s.good()
+        s.send_read(f"b{tag}", w, tag=tag, step=0)
+        s.expect_decode(tag, r)
+        s.counters["decode"] += 1
+    s.background("AFTER", 5000, "OUT", 1)
+    s.send_read("b1", slow, tag=7, step=1, last_step=1)
+    s.add("JOIN")
+    s.response(7)
+    r = s.decode(slow, 1)
+    s.expect_decode(7, r, step=1)
+    s.counters["decode"] += 1
+    s.packets_seen(limit=20000)
+    s.add("NOREQ")
+    s.write(REG_READ_TIMEOUT, 0)
+    s.check_counters()
+
+    # WAIT_LIMIT ends a lost read while the input is kept busy with other jobs
+    s.write(REG_WAIT_LIMIT, 3000)
+    lost = s.bad(1)
+    s.timeline_reset()
+    s.send_read("c0", lost, tag=12, step=0, last_step=1)
+    s.decoded("c0", 1)
+    s.request(12, 1)
+    s.expect(12, TIMEOUT, step=1)
+    s.counters["timeout"] += 1
+    for tag in range(13, 25):
+        w, r = s.good()
+        s.send_read(f"c{tag}", w, tag=tag, step=0)
+        s.decoded(f"c{tag}", r["iterations"], s.expect_decode(tag, r))
+    s.packets_seen(limit=20000)
+    s.response(12)
+    s.write(REG_WAIT_LIMIT, 0)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def jobs_input(s):
+    s.begin(epoch=3, iter_max=[1, 1, 10])
+
+    # Pages with a stale epoch are drained and counted
+    w, _ = s.good(1)
+    s.raw_page("x0", w, header(7, 0, epoch=(s.epoch + 15) % 16))
+    s.counters["page_drop"] += 1
+    s.add("WAIT", 300)
+    s.live_jobs(0)
+    s.check_counters()
+
+    # Wrong page lengths
+    w, _ = s.good(1)
+    s.raw_page("a0", w, header(1, 0, epoch=s.epoch), beats=71)
+    s.expect(1, INPUT_ERROR, step=0)
+    s.packets_seen(limit=400)
+    s.raw_page("a1", w, header(2, 0, epoch=s.epoch), beats=73)
+    s.expect(2, INPUT_ERROR, step=0)
+    s.packets_seen(limit=400)
+
+    # Strobe out of order in a step-1 read
+    w = s.bad(1)
+    s.timeline_reset()
+    s.send_read("b0", w, tag=3, step=0, last_step=1)
+    s.decoded("b0", 1)
+    s.request(3, 1)
+    s.send_read("b1", w, tag=3, step=1, last_step=1, strobes=[0, 2])
+    s.expect(3, INPUT_ERROR, step=1)
+    s.response(3)
+    s.packets_seen(limit=400)
+
+    # Header change inside a step-0 page
+    w, _ = s.good(1)
+    hdr = header(4, 0, epoch=s.epoch)
+    s.raw_page("c0", w, hdr, change=(40, hdr | 1 << 12))
+    s.expect(4, INPUT_ERROR, step=0)
+    s.packets_seen(limit=400)
+    s.add("NOREQ")
+
+    # A good job after the bad pages
+    w, r = s.good(1)
+    s.timeline_reset()
+    s.send_read("d0", w, tag=8, step=0)
+    s.decoded("d0", r["iterations"], s.expect_decode(8, r))
+    s.packets_seen()
+    s.check_counters()
+
+    # A step-0 page for a live tag is dropped with PROTO_ERR, the live job goes on
+    s.write(REG_IRQ_STATUS, 0xF)
+    s.write(REG_IRQ_ENABLE, IRQ_PROTO_ERR)
+    s.add("IRQ", 0)
+    live = s.bad(1)
+    s.timeline_reset()
+    s.send_read("e0", live, tag=5, step=0, last_step=1)
+    s.decoded("e0", 1)
+    s.request(5, 1)
+    w, _ = s.good(1)
+    s.send_read("e1", w, tag=5, step=0)
+    s.counters["proto_err"] += 1
+    s.add("WAIT", 20)
+    s.add("IRQ", 1)
+    s.read(REG_IRQ_STATUS, IRQ_PROTO_ERR, IRQ_PROTO_ERR)
+    s.read(REG_CNT["proto_err"], s.counters["proto_err"])
+    s.live_jobs(1)
+    s.send_read("e2", live, tag=5, step=1, last_step=1)
+    s.response(5)
+    r = s.decode(live, 1)
+    s.decoded("e2", r["iterations"], s.expect_decode(5, r, step=1))
+    s.packets_seen()
+    s.write(REG_IRQ_STATUS, IRQ_PROTO_ERR)
+    s.add("IRQ", 0)
+    s.read(REG_IRQ_STATUS, 0, IRQ_PROTO_ERR)
+    s.write(REG_IRQ_ENABLE, 0)
+
+    # A page that starts while a read is incomplete ends that job and is a page of its own
+    w = s.bad(1)
+    s.timeline_reset()
+    s.send_read("h0", w, tag=9, step=0, last_step=1)
+    s.decoded("h0", 1)
+    s.request(9, 1)
+    s.send_read("h1", w, tag=9, step=1, last_step=1, strobes=[0])
+    s.expect(9, INPUT_ERROR, step=1)
+    w, r = s.good(1)
+    s.send_read("h2", w, tag=10, step=0)
+    s.decoded("h2", r["iterations"], s.expect_decode(10, r))
+    s.response(9)
+    s.packets_seen()
+    s.add("NOREQ")
+
+    # A step-0 page naming a profile that is not valid
+    w, _ = s.good(1)
+    s.raw_page("f0", w, header(6, 0, profile=2, epoch=s.epoch))
+    s.expect(6, BAD_PROFILE, step=0, profile=2)
+    s.packets_seen(limit=400)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.read(REG_CNT["proto_err"], s.counters["proto_err"])
+    s.read(REG_CNT["decode"], s.counters["decode"])
+    s.read(REG_CNT["timeout"], 0)
+
+
+def bad_variants(profile):
+    """Profiles that break one commit rule each: (rows, degrees, words)."""
+    rows, degrees, words = profile.register_words()
+    variants = []
+    variants.append((1, degrees[:1], words[:1]))
+    d = list(degrees)
+    d[1] = 1
+    variants.append((rows, d, words))
+    w = [list(r) for r in words]
+    w[0][0] = (w[0][0] & ~0x3F) | 40
+    variants.append((rows, degrees, w))
+    w = [list(r) for r in words]
+    w[0][1] = (w[0][1] & ~0x3F) | (w[0][0] & 0x3F)
+    variants.append((rows, degrees, w))
+    base = words[0][0] & ~0x3F
+    w = [[base | c for c in range(18)], [base | c for c in range(17, 35)]]
+    variants.append((2, [18, 18], w))
+    w = [list(r) for r in words]
+    w[2][5] &= 0x0FFF
+    variants.append((rows, degrees, w))
+    return variants
+
+
+def expected_code(rows, degrees, words):
+    entries = [[(x & 0x3F, (x >> 6) & 0x3F, x >> 12) for x in row] for row in words]
+    return validate(rows, list(degrees) + [0] * (rows - len(degrees)), entries)
+
+
+def jobs_profile(s):
+    s.begin(epoch=7, iter_max=[1, 1, 10])
+
+    # Writes and a commit to a profile that a live job references get SLVERR
+    live = s.bad(1)
+    s.send_read("a0", live, tag=1, step=0, last_step=1)
+    s.decoded("a0", 1)
+    s.request(1, 1)
+    rows, degrees, words = s.profile.register_words()
+    s.write(prof_rows(0), 5, "SLVERR")
+    s.write(prof_deg(0, 0), 3, "SLVERR")
+    s.write(prof_entry(0, 1, 2), words[1][2] ^ 0x1000, "SLVERR")
+    s.write(prof_commit(0), 1, "SLVERR")
+    s.read(prof_status(0), 0x101, 0x3FF3)
+    s.read(prof_rows(0), rows, 0xF)
+    s.read(prof_deg(0, 0), degrees[0], 0x1F)
+    s.read(prof_entry(0, 1, 2), words[1][2], 0xFFFF)
+    s.send_read("a1", live, tag=1, step=1, last_step=1)
+    s.response(1)
+    r = s.decode(live, 1)
+    s.decoded("a1", r["iterations"], s.expect_decode(1, r, step=1))
+    s.packets_seen()
+    s.read(prof_status(0), 0x001, 0x3FF3)
+
+    # A second copy in slot 1 decodes, then loses its valid bit on a table write
+    s.load_profile(1)
+    s.commit_good(1)
+    w, r = s.good(1)
+    s.timeline_reset()
+    s.send_read("b0", w, tag=2, step=0, profile=1)
+    s.decoded("b0", r["iterations"], s.expect_decode(2, r, profile=1), profile=1)
+    s.packets_seen()
+    s.write(prof_deg(1, 0), degrees[0])
+    s.read(prof_status(1), 0x000, 0x3F03)
+    w, _ = s.good(1)
+    s.raw_page("b1", w, header(3, 0, profile=1, epoch=s.epoch))
+    s.expect(3, BAD_PROFILE, step=0, profile=1)
+    s.packets_seen(limit=400)
+    s.read(prof_status(0), 0x001, 0x3F03)
+
+    # Commit errors, one rule at a time, in slot 2
+    for rows_bad, degrees_bad, words_bad in bad_variants(s.profile):
+        code = expected_code(rows_bad, degrees_bad, words_bad)
+        s.load_profile(2, rows_bad, degrees_bad, words_bad)
+        s.write(prof_commit(2), 1)
+        s.poll(prof_status(2), 0x0, 0x2)
+        s.read(prof_status(2), code << 4, 0xF3)
+        s.read(REG_IRQ_STATUS, IRQ_COMMIT_ERR, IRQ_COMMIT_ERR | IRQ_COMMIT_DONE)
+        s.write(REG_IRQ_STATUS, IRQ_COMMIT_ERR)
+    w, _ = s.good(1)
+    s.raw_page("c0", w, header(4, 0, profile=2, epoch=s.epoch))
+    s.expect(4, BAD_PROFILE, step=0, profile=2)
+    s.packets_seen(limit=400)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.read(REG_CNT["decode"], s.counters["decode"])
+
+
+def check_reset_values(s):
+    for addr, value in RESET_VALUES.items():
+        s.read(addr, value)
+    for name in REG_CNT:
+        s.read(REG_CNT[name], 0)
+        s.counters[name] = 0
+    for slot in range(4):
+        s.read(prof_status(slot), 0, 0x3FF3)
+
+
+def jobs_reset(s):
+    s.begin(epoch=3, iter_max=[10, 10, 10])
+    w, r = s.good()
+    s.send_read("a0", w, tag=1, step=0)
+    s.decoded("a0", r["iterations"], s.expect_decode(1, r))
+    s.packets_seen()
+
+    # Reset in mid-page, then old-epoch traffic after the reload is dropped
+    w, _ = s.good()
+    s.raw_page("a1", w, header(2, 0, epoch=s.epoch), beats=30, last=False)
+    old = s.epoch
+    s.add("RESET", 5)
+    s.timeline_reset()
+    check_reset_values(s)
+    s.firmware(epoch=4)
+    s.raw_page("a2", w, header(2, 0, epoch=old))
+    s.response(2, epoch=old)
+    s.counters["page_drop"] += 1
+    s.counters["rsp_drop"] += 1
+    w, r = s.good()
+    s.send_read("a3", w, tag=2, step=0)
+    s.decoded("a3", r["iterations"], s.expect_decode(2, r))
+    s.packets_seen()
+    s.check_counters()
+
+    # Reset in mid-decode
+    w = s.bad(4)
+    s.send_read("b0", w, tag=3, step=0)
+    s.add("AT", "b0", s.mid_iteration(2))
+    s.add("RESET", 3)
+    s.timeline_reset()
+    check_reset_values(s)
+    s.firmware(epoch=5)
+    w, r = s.good()
+    s.send_read("b1", w, tag=3, step=0)
+    s.decoded("b1", r["iterations"], s.expect_decode(3, r))
+    s.packets_seen()
+
+    # Reset in mid-packet, with an access on every port in the first cycle after it.
+    # The read of CTRL meets the write of the new epoch and returns the old value.
+    w, r = s.good()
+    s.send_read("c0", w, tag=4, step=0)
+    s.add("AT", "c0", s.decode_end(r["iterations"]) + 2 + 20)
+    old = s.epoch
+    s.add("AXIDELAY", 0)
+    s.add("RESET", 4)
+    s.timeline_reset()
+    s.background("W", f"{REG_CTRL:04x}", f"{6 << 8:08x}")
+    s.background("R", f"{REG_CTRL:04x}", f"{0:08x}", "ffffffff")
+    s.background("RSP", s.label("c.rsp"), 4, 0, old)
+    w, _ = s.good()
+    s.background("PAGE", s.label("c.page"), f"{header(4, 0, epoch=old):05x}",
+                 s.page(s.strobes(w, 0)[0][0]), BEATS)
+    s.add("WAIT", 20)
+    for port in ("aw", "w", "ar", "rsp"):
+        s.add("CYCLE", port, "reset_end", 0)
+    s.add("AXIDELAY", 3)
+    s.read(REG_CTRL, 6 << 8)
+    s.read(REG_CNT["rsp_drop"], 1)
+    s.read(REG_CNT["page_drop"], 0)
+    s.firmware(epoch=6)
+    s.add("JOIN")
+    s.add("WAIT", 10)
+    s.counters = dict.fromkeys(REG_CNT, 0)
+    s.counters["page_drop"] = 1
+    s.counters["rsp_drop"] = 1
+    for tag, name in ((5, "d0"), (6, "d1"), (7, "d2")):
+        w, r = s.good()
+        s.send_read(name, w, tag=tag, step=0)
+        s.decoded(name, r["iterations"], s.expect_decode(tag, r))
+    s.packets_seen()
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs_timer, jobs_input,
+                                     jobs_profile, jobs_reset)}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", type=Path, required=True)
+    parser.add_argument("--out", type=Path, required=True)
+    args = parser.parse_args()
+
+    spec = json.loads(args.case.read_text())
+    script = Script(spec["name"], spec["seed"])
+    SCENARIOS[spec["scenario"]](script)
+    args.out.mkdir(parents=True, exist_ok=True)
+    for name, lines in script.files().items():
+        (args.out / name).write_text("".join(line + "\n" for line in lines))
+    print(f"{script.name}: {len(script.lines)} script lines, {len(script.packets)} packets, "
+          f"{len(script.page_index)} pages, {script.words} codewords drawn")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
