@@ -6,7 +6,7 @@ TOP      := vy_nbldpc
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint elab test test-model test-cnp test-top synth clean
+.PHONY: all lint elab test test-model test-cnp test-top synth mutants clean
 
 all: lint elab test
 
@@ -46,6 +46,9 @@ synth:
 	VY_LIBS="$(STA_LIBS)" VY_NETLIST=$(BUILD)/synth_$(SYNTH_TOP)/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v \
 	  VY_TOP=$(SYNTH_TOP) VY_ROOT=$(CURDIR) sta -no_init -exit syn/sta.tcl > $(BUILD)/synth_$(SYNTH_TOP)/sta.log
 	$(PYTHON) syn/check_synth.py $(BUILD)/synth_$(SYNTH_TOP) $(SYNTH_TOP)
+
+mutants:
+	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS) --build $(abspath $(BUILD))/mutants
 
 clean:
 	rm -rf $(BUILD)
