@@ -17,8 +17,10 @@ file                         contents
 ``vy_model/channel.py``      Gaussian TLC channel, strobe pages, LLR tables
 ``vy_model/encoder.py``      systematic encoder over GF(16)
 ``make_profiles.py``         regenerates ``dv/tests/cases/profiles.json``
+``make_case_profiles.py``    regenerates the profiles written out in case files
 ``gen_vectors.py``           writes the test vectors of one case file
 ``check_latency.py``         checks first-beat cycles of a simulation against the timeline
+``accuracy.py``              frame error rate of the fixed-point and floating-point decoders
 ``tests/``                   pytest suite, run by ``make test-model``
 ===========================  ================================================================
 
@@ -102,6 +104,40 @@ consecutive layers, and runs a fixed-length local search over the entry order of
 row. The incidence with the smallest T_iter is kept. The shipped worn profile has no
 stall either, so T_iter = 6 * 72 = 432.
 
+A case can also carry its own profile, written out as rows of ``[column, shift,
+coefficient]`` entries together with the ``t_iter`` and stalls that the model computes
+for it. The generator runs ``profiles.validate`` on the rows, refuses a profile that
+fails it, and stops when the model's timing differs from the stated one, so an edited
+profile cannot pass unnoticed. These profiles are built by ``make_case_profiles.py``,
+which rewrites the ``profile`` entry of every case file that names one of its profiles
+and leaves the other keys alone (``--check`` compares instead). The builders draw
+shifts and coefficients with the same routine as the shipped profiles, so they too
+have no 4-cycle and an invertible parity part:
+
+======================  ===  ===========================  ======================  ======
+profile                 m    degrees                      stalls                  T_iter
+======================  ===  ===========================  ======================  ======
+``stall_example``       6    18 each                      24, 0, 0, 0, 0, 0       456
+``short_first_layer``   5    3, 18, 17, 18, 18            92, 36, 60, 32, 72      588
+``eight_row_column``    8    9, 8, 10, 9, 7, 11, 9, 9     52, 32, 32, 52, 48,     640
+                                                          36, 56, 44
+``two_rows``            2    18, 18                       24, 0                   168
+======================  ===  ===========================  ======================  ======
+
+In ``stall_example`` rows 0, 2 and 4 hold the even columns and rows 1, 3 and 5 the odd
+ones, in ascending order except rows 2 and 3, which are descending. Its only stall
+comes from the posterior rule between rows 4 and 0. Because a layer retires in reverse
+edge order, the column at position 0 of row 4 is written last, and row 0 reads it
+first two layers later. ``short_first_layer`` puts a layer of degree 3
+after a layer of degree 18 that shares one of its columns, and ``eight_row_column``
+has column 0 in all eight rows at changing positions. The last two profiles use a
+dual-diagonal parity part (row r holds parity columns r and r - 1). In ``two_rows``
+every column sits in one row, so the only hazards are those of a row with itself one
+iteration later. Note that for such a pair the posterior rule at position 0 gives
+``8 d + D - 4``, three cycles above the C2V rule, so the C2V rule never decides a stall.
+These profiles are test vehicles. Apart from ``stall_example`` they have columns in a
+single row, and their codes need 1 to 4 dB more SNR than the shipped ones.
+
 ``profiles.validate(rows, degrees, entries)`` applies the commit checks of
 ``interface.rst`` and returns the ``PROF_STATUS`` error code. When a profile breaks
 several rules, it returns the lowest code.
@@ -120,7 +156,8 @@ The output folder is a build folder and is never committed. The case file is JSO
 key                     meaning
 ======================  ====================================================================
 ``name``, ``seed``      case name and a seed word, hashed into the random seed
-``profile``             ``default`` or ``worn``, loaded into ``profile_slot`` (default 0)
+``profile``             ``default``, ``worn`` or a written profile (see above), loaded into
+                        ``profile_slot`` (default 0)
 ``codewords``           number of random jobs, when ``jobs`` is absent
 ``snr_db``              SNRs cycled over the random jobs
 ``page``                page type the codewords are written in (default ``lower``)
@@ -143,7 +180,10 @@ the generator draws candidates from one deterministic stream, decodes them in ba
 and gives each searched job the first candidate that fits it. Kind ``valid`` wants a
 read whose hard decisions already form the sent codeword, ``iterations`` a success after
 exactly ``iterations`` iterations (``"last"`` for the step-0 limit) and ``fail`` a
-failure. The search gives up with an error after 4,096 candidates.
+failure, all at step 0. Kind ``step`` wants a job that ends at step ``step`` with
+``success`` (default true), reading the later steps as below, for example
+``{"kind": "step", "step": 2, "success": false}`` for a FAIL packet at step 2. The search
+gives up with an error after 4,096 candidates.
 
 When ``max_step`` is above 0, a job that fails below its last step reads the same
 cells again with the strobes of the next step, and is decoded with that step's table
@@ -203,26 +243,50 @@ The cycle counts are the model's estimate of the traffic phase, from the first i
 beat to the last output beat with the output always ready. Setup adds about 100
 register accesses and the profile commit, which come to roughly 3,700 cycles.
 
-=====================  ==========================================================  =======
-case                   contents                                                    cycles
-=====================  ==========================================================  =======
-``smoke``              4 codewords at 14 dB                                        3,300
-``random``             200 codewords from 11.6 to 14 dB, 34 of them fail,          323,000
-                       random gaps and back-pressure
-``latency``            40 codewords, 1 to 8 iterations and failures at 10,         62,000
-                       no gaps
-``back_to_back``       16 codewords with 1 to 7 iterations, odd and even           15,500
-``special_stop``       input words that are already valid, success on the last     7,300
-                       of 5 iterations, a failure at the limit
-``special_itermax0``   ``ITER_MAX`` 0, which runs one iteration                    1,900
-``special_ties``       tables of +10 and -10 with both gammas 0, so many values    7,500
-                       tie
-``special_erasure``    table (0, -16), so every bit that reads 0 is an erasure,    4,200
-                       and payload symbols of 15
-``special_saturate``   table (31, -32) with gamma_ch 40, so sums reach 63          7,800
-``worn``               8 worn-profile codewords in slot 1, random traffic          8,900
-``multistep``          8 codewords with last step 2, finishing at steps 0 to 2     19,300
-=====================  ==========================================================  =======
+=======================  ==========================================================  =======
+case                     contents                                                    cycles
+=======================  ==========================================================  =======
+``smoke``                4 codewords at 14 dB                                        3,300
+``random``               200 codewords from 11.6 to 14 dB, 34 of them fail,          323,000
+                         random gaps and back-pressure
+``latency``              40 codewords, 1 to 8 iterations and failures at 10,         62,000
+                         no gaps
+``back_to_back``         16 codewords with 1 to 7 iterations, odd and even           15,500
+``special_stop``         input words that are already valid, success on the last     7,300
+                         of 5 iterations, a failure at the limit
+``special_itermax0``     ``ITER_MAX`` 0, which runs one iteration                    1,900
+``special_ties``         tables of +10 and -10 with both gammas 0, so many values    7,500
+                         tie
+``special_erasure``      table (0, -16), so every bit that reads 0 is an erasure,    4,200
+                         and payload symbols of 15
+``special_saturate``     table (31, -32) with gamma_ch 40, so sums reach 63          7,800
+``worn``                 8 worn-profile codewords in slot 1, random traffic          8,900
+``multistep``            8 codewords with last step 2, finishing at steps 0 to 2     19,300
+``stall_example``        8 codewords on the written 6-row profile with a stall of    11,100
+                         24 cycles, in slot 2
+``short_first_layer``    14 back-to-back codewords, 1 to 5 iterations and a          21,700
+                         failure, on a profile whose first layer has degree 3
+``eight_row_column``     8 codewords on an 8-row profile with column 0 in every      16,800
+                         row, in slot 1
+``two_rows``             8 codewords on a 2-row profile, ``ITER_MAX`` 3, three of    3,500
+                         them failing, so the same-row hazard is crossed twice
+``soft_steps_default``   9 jobs with last step 2, ending at step 0, successes at     32,000
+                         steps 1 and 2, FAIL packets at step 2
+``soft_steps_worn``      the same on the worn profile in slot 1                      --
+``soft_steps_erasure``   last step 1 with step-1 table (24, 0, 0, -24), so both      12,400
+                         middle regions are erasures, successes and failures
+``worn_latency``         16 worn-profile codewords, 1 to 7 iterations and            28,300
+                         failures, no gaps
+``all_tags``             32 jobs on tags 0 to 31, ``ITER_MAX`` 2 at step 0, so 31    52,000
+                         of them go on to step 1 and 4 to step 2
+=======================  ==========================================================  =======
+
+Every case in this table holds output ready high and has no input gap, so the
+testbench checks the first beat of every packet against the timeline, except
+``random`` and ``worn``. The estimates of multi-step cases leave out the transfer of
+the later reads. Note that ``all_tags`` uses every tag but cannot hold 32 jobs live at
+once with the current channel model, which sends a requested read within 16 cycles of
+the request. The block then keeps only a few jobs in flight.
 
 Tests
 -----
@@ -234,3 +298,38 @@ algorithm on the shipped profiles and on a profile whose even and odd columns ar
 over alternate rows, and checks the ECN invariants against a plain Python version in
 ``tests/scalar_ref.py``. The same file holds a separate scalar decoder that the
 vectorized one must match bit for bit on a noisy codeword.
+
+Accuracy
+--------
+
+``accuracy.py`` measures how much the fixed-point format loses against floating-point
+EMS with the same n_m = 6. Both decoders see the same step-2 reads of the default
+profile on the lower page (seven strobes at the default offsets, ``ITER_MAX`` 10). The
+fixed-point decoder uses the channel's step-2 table at 4 units per nat with both gammas
+at 8, and the floating-point decoder the exact region LLRs with both offsets at 2 nats.
+A frame error is a decode whose payload differs from the sent one. The SNR at a frame
+error rate of 1e-2 is interpolated linearly in log FER between neighbouring points,
+and the target is a gap of at most 0.2 dB. The study is not part of CI. With 2,000
+codewords per point it was measured in two runs on 8 workers (about 23 and 39 minutes
+on a loaded machine)::
+
+    python3 dv/model/accuracy.py --snr 10.0 10.2 10.4 10.6
+    python3 dv/model/accuracy.py --snr 9.6 9.8 --seed 2027
+
+========  ================================  =========  =========
+SNR (dB)  step-2 table                      FER fixed  FER float
+========  ================================  =========  =========
+9.6       27, 11, 7, 2, -2, -7, -11, -27    0.0875     0.0875
+9.8       28, 12, 7, 2, -2, -7, -12, -28    0.0250     0.0245
+10.0      29, 12, 7, 2, -2, -7, -12, -29    0.0080     0.0105
+10.2      29, 13, 8, 3, -3, -8, -13, -29    0.0065     0.0055
+10.4      30, 14, 8, 3, -3, -8, -14, -30    0.0030     0.0025
+10.6      31, 14, 8, 3, -3, -8, -14, -31    0.0030     0.0015
+========  ================================  =========  =========
+
+FER 1e-2 is reached at 9.96 dB by the fixed-point decoder and at 10.02 dB by the
+floating-point one, a gap of -0.05 dB, well within the 0.2 dB target. With about 20
+frame errors per point near 1e-2 the statistical spread of each crossing is roughly
+0.1 dB, so the two decoders are equal within what this run can resolve. Below 1e-2
+the curves flatten near 3e-3, which 2,000 codewords cannot separate from an error
+floor.

@@ -14,7 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from vy_model import channel, ems, schedule  # noqa: E402
 from vy_model.encoder import Encoder, symbol_bits  # noqa: E402
-from vy_model.profiles import load as load_profile  # noqa: E402
+from vy_model import profiles  # noqa: E402
 
 # Register map
 REG_ID = 0x000
@@ -74,6 +74,28 @@ def prof_deg(p, r):
     return 0x107C + 0x400 * p + 0x80 * r
 
 
+def case_profile(given):
+    """A shipped profile by name, or a profile written out in the case file.
+
+    A written profile has a name and rows of [column, shift, coefficient] entries, and
+    may state the t_iter and stalls that the model must compute for it.
+    """
+    if isinstance(given, str):
+        return profiles.load(given)
+    name = given["name"]
+    rows = given["rows"]
+    code = profiles.validate(len(rows), [len(r) for r in rows], rows)
+    if code != profiles.COMMIT_OK:
+        raise ValueError(f"profile {name} fails the commit check with code {code}")
+    profile = profiles.Profile(name, rows)
+    timing = schedule.profile_timing(profile)
+    if "t_iter" in given and given["t_iter"] != timing.t_iter:
+        raise ValueError(f"profile {name}: model gives T_iter {timing.t_iter}, case states {given['t_iter']}")
+    if "stalls" in given and list(given["stalls"]) != list(timing.stalls):
+        raise ValueError(f"profile {name}: model gives stalls {list(timing.stalls)}, case states {given['stalls']}")
+    return profile
+
+
 def seed_of(word):
     return int.from_bytes(hashlib.sha256(word.encode()).digest()[:8], "little")
 
@@ -115,7 +137,7 @@ class Case:
         self.spec = spec
         self.name = spec["name"]
         self.seed = seed_of(spec["seed"])
-        self.profile = load_profile(spec["profile"])
+        self.profile = case_profile(spec["profile"])
         self.slot = spec.get("profile_slot", 0)
         self.timing = schedule.profile_timing(self.profile)
         self.encoder = Encoder(self.profile)
@@ -210,15 +232,20 @@ class Case:
         self._search(jobs, searches)
 
         self._store(jobs, self._decode(jobs))
-        self._check_searches(jobs, searches)
         self._later_steps(jobs)
+        self._check_searches(jobs, searches)
         self._assign_traffic(jobs)
         return jobs
 
-    def _wanted(self, item, job, res, i):
+    def _wanted(self, item, job, res, i, ends):
         kind = item["kind"]
         success = bool(res.success[i])
         iters = int(res.iterations[i])
+        if kind == "step":
+            step, ok, last_iters = ends[i]
+            if "iterations" in item and item["iterations"] != last_iters:
+                return False
+            return step == item["step"] and ok == item.get("success", True)
         if kind == "valid":
             return bool(np.all(res.channel_hard[i] == job.code))
         if kind == "iterations":
@@ -249,17 +276,39 @@ class Case:
                 batch.append(self._make(rng, snr, density, "search"))
                 index += 1
             res = self._decode(batch)
+            ends = None
+            if any(item["kind"] == "step" for _, item in open_items):
+                ends = self._step_ends(batch, res)
             for i, cand in enumerate(batch):
                 for slot, (n, item) in enumerate(open_items):
-                    if self._wanted(item, cand, res, i):
+                    if self._wanted(item, cand, res, i, ends):
                         cand.kind = item["kind"]
                         jobs[n] = cand
                         del open_items[slot]
                         break
 
+    def _step_ends(self, batch, res):
+        """(last step, success, iterations) of every candidate, reading later steps as jobs do."""
+        ends = [(0, bool(res.success[i]), int(res.iterations[i])) for i in range(len(batch))]
+        for step in range(1, self.max_step + 1):
+            retry = [i for i, end in enumerate(ends) if not end[1] and end[0] == step - 1]
+            if not retry:
+                break
+            reread = []
+            for i in retry:
+                ch = channel.TlcChannel(batch[i].snr_db, self.spec["page"])
+                _, regions = ch.read(batch[i].voltage, self.offsets[step])
+                reread.append(Job(snr_db=batch[i].snr_db, payload=None, code=None, pages=None, regions=regions))
+            later = self._decode(reread, step)
+            for k, i in enumerate(retry):
+                ends[i] = (step, bool(later.success[k]), int(later.iterations[k]))
+        return ends
+
     def _check_searches(self, jobs, searches):
         for n, item in searches:
             j = jobs[n]
+            if item["kind"] == "step" and (j.step, j.result["success"]) != (item["step"], item.get("success", True)):
+                raise AssertionError(f"{self.name}: job {n} ends at step {j.step} instead of {item['step']}")
             if item["kind"] == "valid" and (j.result["iterations"] != 1 or j.result["corrected"] != 0):
                 raise AssertionError(f"{self.name}: job {n} is valid on input but decodes differently")
 
