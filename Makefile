@@ -6,7 +6,7 @@ TOP      := vy_nbldpc
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint elab test test-model test-cnp test-top synth mutants clean
+.PHONY: all lint elab test test-model test-cnp test-top synth mutants accuracy clean
 
 all: lint elab test
 
@@ -46,6 +46,11 @@ synth:
 	VY_LIBS="$(STA_LIBS)" VY_NETLIST=$(BUILD)/synth_$(SYNTH_TOP)/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v \
 	  VY_TOP=$(SYNTH_TOP) VY_ROOT=$(CURDIR) sta -no_init -exit syn/sta.tcl > $(BUILD)/synth_$(SYNTH_TOP)/sta.log
 	$(PYTHON) syn/check_synth.py $(BUILD)/synth_$(SYNTH_TOP) $(SYNTH_TOP)
+
+# Fixed point against floating-point EMS at step 2, 2,000 codewords per point
+accuracy:
+	$(PYTHON) dv/model/accuracy.py --snr 10.0 10.2 10.4 10.6
+	$(PYTHON) dv/model/accuracy.py --snr 9.6 9.8 --seed 2027
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS) --build $(abspath $(BUILD))/mutants

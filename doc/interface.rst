@@ -194,42 +194,42 @@ Registers
 Every register is 32 bits at a word address. Reads of unmapped addresses return 0
 with DECERR, and writes to them are ignored with DECERR. Fields not listed read 0.
 
-============  ================  ====  =============================================
-address       name              type  fields
-============  ================  ====  =============================================
-0x000         ID                RO    0x5659_0100
-0x004         CTRL              RW    [0] enable, [11:8] epoch
-0x008         STATUS            RO    [0] decode busy, [13:8] live jobs
-0x00C         IRQ_STATUS        W1C   [0] PACKET, [1] PROTO_ERR, [2] COMMIT_DONE,
-                                      [3] COMMIT_ERR
-0x010         IRQ_ENABLE        RW    same bits
-0x014         GAMMA             RW    [5:0] gamma_ch, [13:8] gamma_c2v
-0x018         ITER_MAX          RW    [5:0] step 0, [13:8] step 1, [21:16] step 2
-0x01C         READ_TIMEOUT      RW    cycles, 0 disables
-0x020         WAIT_LIMIT        RW    cycles, 0 disables
-0x024         ABORT             WO    [4:0] tag, [8] all jobs
-0x028         OFS_STEP1         RW    offsets 0 to 2 in bytes 0 to 2
-0x02C         OFS_STEP2_LO      RW    offsets 0 to 3 in bytes 0 to 3
-0x030         OFS_STEP2_HI      RW    offsets 4 to 6 in bytes 0 to 2
-0x040         LLR_STEP0         RW    regions 0 and 1 in bits [5:0] and [13:8]
-0x044         LLR_STEP1         RW    regions 0 to 3, region k in bits 8k+5 to 8k
-0x048         LLR_STEP2_LO      RW    regions 0 to 3, as LLR_STEP1
-0x04C         LLR_STEP2_HI      RW    regions 4 to 7, as LLR_STEP1
-0x060         CNT_PAGE_DROP     RO    pages dropped
-0x064         CNT_RSP_DROP      RO    responses dropped
-0x068         CNT_RSP_LATE      RO    error responses after a complete read
-0x06C         CNT_DECODE        RO    decodes started
-0x070         CNT_PROTO_ERR     RO    step-0 pages with a live tag
-0x074         CNT_TIMEOUT       RO    jobs ended by a timer
-0x100+0x20p   PROF_ROWS(p)      RW    [3:0] rows m
-0x104+0x20p   PROF_COMMIT(p)    WO    [0] commit
-0x108+0x20p   PROF_STATUS(p)    RO    [0] valid, [1] committing, [7:4] error,
-                                      [13:8] live jobs
-0x10C+0x20p   PROF_TIMING(p)    RO    [15:0] T_iter, [31:16] T_conv+T_head+T_tail
-0x1000+...    PROF_ENTRY(p,r,e) RW    at 0x1000 + 0x400p + 0x80r + 4e (e < 18):
-                                      [5:0] column, [11:6] shift, [15:12] coef
-0x107C+...    PROF_DEG(p,r)     RW    at 0x107C + 0x400p + 0x80r: [4:0] degree
-============  ================  ====  =============================================
+============  ==================  ====  =============================================
+address       name                type  fields
+============  ==================  ====  =============================================
+0x000         ID                  RO    0x5659_0100
+0x004         CTRL                RW    [0] enable, [11:8] epoch
+0x008         STATUS              RO    [0] decode busy, [13:8] live jobs
+0x00C         IRQ_STATUS          W1C   [0] PACKET, [1] PROTO_ERR, [2] COMMIT_DONE,
+                                        [3] COMMIT_ERR
+0x010         IRQ_ENABLE          RW    same bits
+0x014         GAMMA               RW    [5:0] gamma_ch, [13:8] gamma_c2v
+0x018         ITER_MAX            RW    [5:0] step 0, [13:8] step 1, [21:16] step 2
+0x01C         READ_TIMEOUT        RW    cycles, 0 disables
+0x020         WAIT_LIMIT          RW    cycles, 0 disables
+0x024         ABORT               WO    [4:0] tag, [8] all jobs
+0x028         OFS_STEP1           RW    offsets 0 to 2 in bytes 0 to 2
+0x02C         OFS_STEP2_LO        RW    offsets 0 to 3 in bytes 0 to 3
+0x030         OFS_STEP2_HI        RW    offsets 4 to 6 in bytes 0 to 2
+0x040         LLR_STEP0           RW    regions 0 and 1 in bits [5:0] and [13:8]
+0x044         LLR_STEP1           RW    regions 0 to 3, region k in bits 8k+5 to 8k
+0x048         LLR_STEP2_LO        RW    regions 0 to 3, as LLR_STEP1
+0x04C         LLR_STEP2_HI        RW    regions 4 to 7, as LLR_STEP1
+0x060         CNT_PAGE_DROP       RO    pages dropped
+0x064         CNT_RSP_DROP        RO    responses dropped
+0x068         CNT_RSP_LATE        RO    error responses after a complete read
+0x06C         CNT_DECODE          RO    decodes started
+0x070         CNT_PROTO_ERR       RO    step-0 pages with a live tag
+0x074         CNT_TIMEOUT         RO    jobs ended by a timer
+0x100+0x20p   PROF_ROWS(p)        RW    [3:0] rows m
+0x104+0x20p   PROF_COMMIT(p)      WO    [0] commit
+0x108+0x20p   PROF_STATUS(p)      RO    [0] valid, [1] committing, [7:4] error,
+                                        [13:8] live jobs
+0x10C+0x20p   PROF_TIMING(p)      RO    [15:0] T_iter, [31:16] T_conv+T_head+T_tail
+0x1000+...    PROF_ENTRY(p,r,e)   RW    at 0x1000 + 0x400p + 0x80r + 4e (e < 18):
+                                        [5:0] column, [11:6] shift, [15:12] coef
+0x107C+...    PROF_DEG(p,r)       RW    at 0x107C + 0x400p + 0x80r: [4:0] degree
+============  ==================  ====  =============================================
 
 Reset values: CTRL 0, GAMMA gamma_ch = 8 and gamma_c2v = 8, ITER_MAX 10 for every
 step, timers 0, offsets 0, LLR_STEP0 (+16, -16), LLR_STEP1 (+24, +8, -8, -24),

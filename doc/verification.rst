@@ -10,19 +10,19 @@ schedule (stalls, T_iter) and the latency of every packet.
 Suites
 ------
 
-===========  =========================  ===================================================
-make target  suite                      what it checks
-===========  =========================  ===================================================
-test-model   ``dv/model/tests``          GF(16) tables against galois, encoder (H c = 0),
-                                        profile properties, stall algorithm, ECN invariants,
-                                        noiseless decodes
-test-cnp     ``dv/cnp_tb``               ``vy_ecn`` and ``vy_cnp`` bit for bit against the
-                                        model's ECN and check-node functions, with exact
-                                        output cycles, degree changes and squash
-test-top     ``dv/tb``                   the whole block against the model: every packet bit
-                                        for bit, one packet per job, latency with zero
-                                        deviation while output ready is high
-===========  =========================  ===================================================
+===========  ====================  ====================================================
+make target  suite                 what it checks
+===========  ====================  ====================================================
+test-model   ``dv/model/tests``    GF(16) tables against galois, encoder (H c = 0),
+                                   profile properties, stall algorithm, ECN invariants,
+                                   noiseless decodes
+test-cnp     ``dv/cnp_tb``         ``vy_ecn`` and ``vy_cnp`` bit for bit against the
+                                   model's ECN and check-node functions, with exact
+                                   output cycles, degree changes and squash
+test-top     ``dv/tb``             the whole block against the model: every packet bit
+                                   for bit, one packet per job, latency with zero
+                                   deviation while output ready is high
+===========  ====================  ====================================================
 
 ``make test`` runs all three and prints one combined count. The top-level testbench
 is module based: an AXI4-Lite master, a channel-controller model that serves strobe
@@ -34,41 +34,56 @@ Test plan
 ---------
 
 The cases live in ``dv/tests/cases`` as JSON files with readable seed names. Cases
-marked *planned* need parts of the job flow that are not finished yet.
+built by ``dv/model/gen_vectors.py`` stream codewords through the block, and the
+``jobs_*`` cases are built by ``dv/model/gen_jobs.py`` as scripts of register
+accesses, pages, responses and resets with exact expected outcomes. Every case runs on
+the same testbench binary.
 
-=========================  ==========================================================  ==========
-case                       purpose                                                     status
-=========================  ==========================================================  ==========
-``smoke``                  a few default-profile step-0 codewords at high SNR          in suite
-``random_step0``           200 step-0 codewords over an SNR range that includes        in suite
-                           failures, random back-pressure and input gaps
-``latency``                ready held high, mixed iteration counts, zero deviation     in suite
-``back_to_back``           reads with no input gap, convergence at odd and even        in suite
-                           iteration counts (review findings 1 and 8)
-``special``                already valid input, convergence on the last allowed        in suite
-                           iteration, exact LLR ties, an all-erasure region, merged
-                           duplicates that saturate
-``soft_steps``             failures at step 0 that succeed at step 1 and 2, and one    planned
-                           that fails at step 2
-``all_tags``               32 live jobs                                                planned
-``abort_states``           abort in every job state, including the cycles of decode    planned
-                           start and end
-``read_responses``         early and late error responses, long back-pressure with a   planned
-                           short read timeout
-``profile_rewrite``        profile rewrite and commit with jobs queued, creation       planned
-                           racing a table write
-``timeout_reuse``          timeout, tag reuse and late pages of the old read           planned
-``abort_queued``           abort with jobs queued, latency of the following jobs       planned
-``short_first_layer``      back-to-back decodes of a loaded profile whose first layer  planned
-                           has a small degree
-``eight_row_column``       a loaded profile with a column in all 8 rows                planned
-``reset_epoch``            reset in mid-page, mid-decode and mid-packet, an access on  planned
-                           every port in the first cycle after reset, old-epoch pages
-``wait_limit_under_load``  a lost read under full load ends TIMEOUT                    planned
-``incomplete_read``        error response inside a step-2 read, interrupting page      planned
-``abort_at_step_end``      abort meeting a failed decode that would request a read     planned
-``worn_profile``           the 6-row profile at steps 0 to 2                           planned
-=========================  ==========================================================  ==========
+=======================  ============================================================
+case                     purpose
+=======================  ============================================================
+``smoke``                a few default-profile step-0 codewords at high SNR
+``random``               200 step-0 codewords over an SNR range that includes
+                         failures, random back-pressure and input gaps
+``latency``              ready held high, iteration counts 1 to 10, zero deviation
+``back_to_back``         reads with no input gap, convergence at odd and even
+                         iteration counts
+``special_*``            already valid input, convergence on the last allowed
+                         iteration, ``ITER_MAX`` 0, exact LLR ties, an all-erasure
+                         region, merged duplicates that saturate
+``multistep``            jobs that finish at steps 0, 1 and 2
+``soft_steps_*``         failures at step 0 that succeed at step 1 or 2, or fail at
+                         step 2, on the default profile, and a step-1 erasure table
+``worn``                 the 6-row profile with random back-pressure
+``worn_latency``         the 6-row profile with ready held high
+``all_tags``             32 jobs on tags 0 to 31, most of them needing step 1
+``stall_example``        a loaded profile whose stall algorithm gives S_0 = 24
+``short_first_layer``    back-to-back decodes of a profile whose first layer has
+                         degree 3 after a layer of 18
+``eight_row_column``     m = 8 with a column in all 8 rows
+``two_rows``             m = 2, where a row follows itself
+``jobs_abort``           abort while waiting for a read, while loading, in decode and
+                         after the packet
+``jobs_abort_all``       abort-all with jobs queued, and the latency of a job that
+                         waits for the page an abort freed
+``jobs_read``            error responses before, inside and after a read, an
+                         interrupting page, responses with no request
+``jobs_timer``           read timeout with tag reuse and late pages, back-pressure
+                         that must not time out, ``WAIT_LIMIT`` under load
+``jobs_input``           wrong page length, strobe order, header change, a live tag,
+                         an invalid profile, stale epochs
+``jobs_profile``         SLVERR on a referenced profile, a write clearing valid, a
+                         bad commit and its error code
+``jobs_reset``           reset in mid-page, mid-decode and mid-packet, outputs low in
+                         reset, an access on every port in the first cycle after it,
+                         stale-epoch traffic afterwards
+=======================  ============================================================
+
+Not yet covered: soft steps on the worn profile (its case generator is too slow
+for CI so far), an abort or a timer expiry in the exact cycle of an end decision or
+a response, two events on one counter in one cycle, and a job creation in the same
+cycle as a write to its profile. ``all_tags`` does not hold all 32 jobs live at once,
+because the channel model serves a requested read within a few cycles.
 
 Invariants
 ----------

@@ -67,21 +67,36 @@ with NumPy are expected on the path.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency deviation from the formula, every decode packet with ready held high | 0 cycles | 0 cycles | `make test` |
+| latency deviation from the formula, every decode packet with ready held high | 0 cycles | 0 cycles on every decode packet of the cases with ready held high | `make test` |
 | default-profile iteration time | at most 352 cycles | 288 cycles (no stalls) | `make test` |
-| back-to-back throughput at 10 iterations | at least 0.9 Gb/s | 1.17 Gb/s (2,983 cycles per codeword) | `make test` |
+| worn-profile iteration time | none | 432 cycles (no stalls) | `make test` |
+| back-to-back throughput, default profile at 10 iterations | at least 0.9 Gb/s | 1.17 Gb/s (2,983 cycles per codeword) | `make test` |
 | idle latency, default profile | formula | 264 + 288 I cycles | `make test` |
-| bit-exact packets against the model | all | all packets of every case | `make test` |
+| packets bit-exact against the model | all | all packets of every case | `make test` |
+| SNR gap of fixed point against floating-point EMS at FER 1e-2, step 2 | at most 0.2 dB | -0.05 dB (9.96 against 10.02 dB, each within about 0.1 dB) | `make accuracy` |
+| cells of one ECN | about 10,000 | 14,567 cells, +1,267 ps setup slack at 425 MHz, slow corner | `make synth SYNTH_TOP=vy_ecn` |
+
+The whole design has not been synthesized yet (see the known issues).
 
 ## Known issues
 
-- The job-flow cases of the test plan (soft steps with all 32 tags, aborts in every
-  state, timers, profile rewrite with jobs queued, reset under traffic, epochs) are
-  not yet in the suite. The RTL for them is in place and was only tested on its own.
-- The accuracy study (fixed point against floating-point EMS at FER 1e-2) has not been
-  run.
-- Coverage, formal proofs, mutation testing and place and route have not been run.
+- `make synth` of the whole design has not finished. One hierarchical run was stopped
+  after 87 minutes on a shared machine, with 48 ECNs still being mapped one instance
+  at a time. The architecture's estimate of about 10,000 cells per ECN is low: one ECN
+  maps to 14,567 cells, so the design will be well over the estimated 0.7 to 1 million
+  cells.
+- Mutation testing has judged 10 of its 30 rows (7 killed, 3 survived, see
+  `doc/mutants.rst`), and `make mutants` is not yet part of CI because one run costs
+  about 2 minutes and 1.7 GB per top-level mutant build.
+- Soft steps on the worn profile are not yet in the suite, because generating that
+  case took over 8 minutes.
+- `all_tags` uses all 32 tags but never holds 32 jobs live at once, because the
+  channel-controller model serves a requested read within a few cycles.
+- Not yet exercised: an abort or a timer expiry in the exact cycle of an end decision
+  or a response, two events on one counter in one cycle, and a job creation in the
+  cycle of a write to its profile.
 - An AXI4-Lite read of a profile entry that is stalled behind the commit engine
   returns the new value if a write to the same entry executes in the meantime.
-- The erasure case uses a step-0 table with a zero entry, which is either trivial or
-  undecodable. A realistic erasure test needs a step-1 table with zero middle regions.
+- Stall rule 2 of the specification never binds, because rule 1 for the same row one
+  iteration back is always 3 cycles stronger.
+- Coverage, formal proofs and place and route have not been run.
