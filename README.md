@@ -63,6 +63,12 @@ testbench against the Python model. `.ci/run` installs the Python packages (galo
 pytest) and runs the same command. Verilator 5.052, slang, Yosys 0.69 and Python 3.11
 with NumPy are expected on the path.
 
+Three more targets run outside CI. `make synth` synthesizes one module (`SYNTH_TOP`,
+the whole design by default) with the OpenROAD flow's Yosys step on ASAP7, with the
+RAM wrappers mapped to the platform's register-file and RAM macros, and times the
+netlist at 425 MHz at the slow corner. `make mutants` runs the table of deliberate test
+mutants in `dv/mutants`, and `make accuracy` runs the accuracy study.
+
 ## Measured results
 
 | figure | target | measured | make target |
