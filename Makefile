@@ -38,14 +38,22 @@ ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 STA_LIBS  := $(wildcard $(ASAP7_LIB)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
              $(ASAP7_LIB)/fakeregfile_128x64.lib $(ASAP7_LIB)/fakeram_256x64.lib
 SYNTH_TOP ?= vy_nbldpc
+SYNTH_PARTS := $(if $(filter vy_nbldpc,$(SYNTH_TOP)),vy_cnp_lane vy_vnp_lane) $(SYNTH_TOP)
+SYNTH_DIR := $(abspath $(BUILD))/synth_$(SYNTH_TOP)
 
+# The whole design is synthesized as three parts in parallel (each lane once, the
+# top with the lanes as black boxes) and timed as one linked netlist
 synth:
-	mkdir -p $(BUILD)/synth_$(SYNTH_TOP)
-	cd $(BUILD)/synth_$(SYNTH_TOP) && $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(SYNTH_TOP) NUM_CORES=$(JOBS) synth
-	VY_LIBS="$(STA_LIBS)" VY_NETLIST=$(BUILD)/synth_$(SYNTH_TOP)/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v \
-	  VY_TOP=$(SYNTH_TOP) VY_ROOT=$(CURDIR) sta -no_init -exit syn/sta.tcl > $(BUILD)/synth_$(SYNTH_TOP)/sta.log
-	$(PYTHON) syn/check_synth.py $(BUILD)/synth_$(SYNTH_TOP) $(SYNTH_TOP)
+	$(MAKE) -j3 $(addprefix synth-part-,$(SYNTH_PARTS))
+	VY_LIBS="$(STA_LIBS)" VY_TOP=$(SYNTH_TOP) VY_ROOT=$(CURDIR) \
+	  VY_NETLIST="$(foreach part,$(SYNTH_PARTS),$(SYNTH_DIR)/$(part)/results/asap7/$(part)/base/1_2_yosys.v)" \
+	  sta -no_init -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log
+	$(PYTHON) syn/check_synth.py $(SYNTH_DIR) $(SYNTH_PARTS)
+
+synth-part-%:
+	mkdir -p $(SYNTH_DIR)/$*
+	cd $(SYNTH_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$* NUM_CORES=$(JOBS) synth > flow.log 2>&1
 
 # Fixed point against floating-point EMS at step 2, 2,000 codewords per point
 accuracy:

@@ -13,6 +13,14 @@ export SDC_FILE      = $(VY_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
+
+# The lanes are synthesized once each and linked under the top for timing,
+# because the frontend gives every instance a module of its own
+ifeq ($(DESIGN_NAME),vy_nbldpc)
+export SYNTH_BLACKBOXES = vy_cnp_lane vy_vnp_lane
+# Every module is kept, because the size-based choice cannot price a black box
+export SYNTH_MINIMUM_KEEP_SIZE =
+endif
 export ADDER_MAP_FILE    :=
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \

@@ -3,7 +3,9 @@ set libs [regexp -all -inline {\S+} $::env(VY_LIBS)]
 foreach lib $libs {
   read_liberty $lib
 }
-read_verilog $::env(VY_NETLIST)
+foreach netlist [regexp -all -inline {\S+} $::env(VY_NETLIST)] {
+  read_verilog $netlist
+}
 link_design $::env(VY_TOP)
 read_sdc $::env(VY_ROOT)/syn/constraint.sdc
 
