@@ -6,7 +6,7 @@ TOP      := vy_nbldpc
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint elab test test-model test-cnp test-top synth mutants accuracy clean
+.PHONY: all lint elab test test-model test-cnp test-top synth pnr mutants accuracy clean
 
 all: lint elab test
 
@@ -45,7 +45,7 @@ SYNTH_DIR := $(abspath $(BUILD))/synth_$(SYNTH_TOP)
 # top with the lanes as black boxes) and timed as one linked netlist
 synth:
 	$(MAKE) -j3 $(addprefix synth-part-,$(SYNTH_PARTS))
-	VY_LIBS="$(STA_LIBS)" VY_TOP=$(SYNTH_TOP) VY_ROOT=$(CURDIR) \
+	VY_LIBS="$(STA_LIBS)" VY_TOP=$(SYNTH_TOP) VY_ROOT=$(CURDIR) VY_DATA_ONLY=1 \
 	  VY_NETLIST="$(foreach part,$(SYNTH_PARTS),$(SYNTH_DIR)/$(part)/results/asap7/$(part)/base/1_2_yosys.v)" \
 	  sta -no_init -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log
 	$(PYTHON) syn/check_synth.py $(SYNTH_DIR) $(SYNTH_PARTS)
@@ -54,6 +54,19 @@ synth-part-%:
 	mkdir -p $(SYNTH_DIR)/$*
 	cd $(SYNTH_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DESIGN_NAME=$* NUM_CORES=$(JOBS) synth > flow.log 2>&1
+
+# Place and route, unit by unit from the same configuration and SDC
+PNR_UNITS ?= vy_vnp_lane vy_cnp_lane vy_ingest vy_mem vy_rrc vy_regs vy_sched vy_synd
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	mkdir -p $(abspath $(BUILD))/pnr_$*
+	cd $(abspath $(BUILD))/pnr_$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$* NUM_CORES=$(JOBS) finish > flow.log 2>&1
+	cd $(abspath $(BUILD))/pnr_$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$* RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl run > pnr_sta.log 2>&1
+	$(PYTHON) syn/check_pnr.py $(abspath $(BUILD))/pnr_$* $*
 
 # Fixed point against floating-point EMS at step 2, 2,000 codewords per point
 accuracy:

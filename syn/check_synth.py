@@ -13,7 +13,7 @@ def fail(message):
 def hierarchy(stat_text, top):
     start = stat_text.find("=== design hierarchy ===")
     if start < 0:
-        fail("no design hierarchy section in synth_stat.txt")
+        fail(f"no design hierarchy section in the report of {top}")
     rows = []
     for line in stat_text[start:].splitlines()[1:]:
         match = re.fullmatch(r"\s+(\d+)\s+([\d.]+(?:E[+-]\d+)?)\s+(\S+)", line)
@@ -22,7 +22,7 @@ def hierarchy(stat_text, top):
         elif rows:
             break
     if not rows or rows[0][0] != top:
-        fail("design hierarchy does not start with the top module")
+        fail(f"design hierarchy of {top} does not start with its top module")
     return rows
 
 
@@ -38,24 +38,56 @@ def timing(sta_text):
     return values
 
 
-def main(build, top):
+def lane_count(netlist, lane):
+    """Instances of a lane in the top netlist, where the lane is a black box."""
+    text = netlist.read_text()
+    return len(re.findall(rf"^\s*{lane}\s+\S+\s*\(", text, re.M))
+
+
+def main(build, parts):
     build = pathlib.Path(build)
-    stat = next(build.glob(f"reports/asap7/{top}/base/synth_stat.txt"), None)
+    top = parts[-1]
+    print(f"{'module':56} {'cells':>9} {'area um2':>11}")
+    totals = {}
+    macros = {}
+    for part in parts:
+        base = build / part
+        stat = base / f"reports/asap7/{part}/base/synth_stat.txt"
+        if not stat.is_file():
+            fail(f"missing {stat}")
+        text = stat.read_text()
+        rows = hierarchy(text, part)
+        for name, cells, area in rows:
+            print(f"{name:56} {cells:>9} {area:>11.1f}")
+        totals[part] = rows[0][1:]
+        for count, name in re.findall(r"^\s+(\d+)\s+[\d.]+\s+(fake\w+)$", text, re.M):
+            macros.setdefault(part, {}).setdefault(name, 0)
+            macros[part][name] += int(count)
+    cells, area = totals[top]
+    copies = {part: 1 for part in parts}
+    for lane in parts[:-1]:
+        netlist = build / top / f"results/asap7/{top}/base/1_2_yosys.v"
+        copies[lane] = lane_count(netlist, lane)
+        if copies[lane] == 0:
+            fail(f"no instance of {lane} in the netlist of {top}")
+        cells += copies[lane] * totals[lane][0] - copies[lane]
+        area += copies[lane] * totals[lane][1]
+    for part, counts in macros.items():
+        for name, count in counts.items():
+            print(f"macro {name} in {part}: {count} per copy, {count * copies[part]} in all")
+    if len(parts) > 1:
+        lanes = ", ".join(f"{copies[lane]} x {lane}" for lane in parts[:-1])
+        print(f"{top} with {lanes}: {cells} cells, {area:.1f} um2")
     sta = build / "sta.log"
-    if stat is None or not sta.is_file():
-        fail(f"missing report under {build}")
-    rows = hierarchy(stat.read_text(), top)
+    if not sta.is_file():
+        fail(f"missing {sta}")
     values = timing(sta.read_text())
-    macros = re.findall(r"^\s+(\d+)\s+[\d.]+\s+(fake\w+)$", stat.read_text(), re.M)
-    print(f"{'module':48} {'cells':>10} {'area um2':>12}")
-    for name, cells, area in rows:
-        print(f"{name:48} {cells:>10} {area:>12.1f}")
-    for count, name in macros:
-        print(f"macro {name}: {count}")
     print(f"setup WNS {values['VY_WNS']:.1f} ps, TNS {values['VY_TNS']:.1f} ps, "
           f"hold WNS {values['VY_HOLD_WNS']:.1f} ps at 425 MHz, slow corner")
     return 0
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1], sys.argv[2] if len(sys.argv) > 2 else "vy_nbldpc"))
+    if len(sys.argv) < 3:
+        fail("usage: check_synth.py BUILD PART... TOP")
+    sys.exit(main(sys.argv[1], sys.argv[2:]))

@@ -1,0 +1,34 @@
+# Sign-off figures of a finished layout: slack per corner and unrouted nets
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {[file exists $spef]} {
+  read_spef $spef
+  puts "VY_PARASITICS spef"
+} else {
+  estimate_parasitics -placement
+  puts "VY_PARASITICS placement"
+}
+set_propagated_clock [all_clocks]
+
+foreach corner $::env(CORNERS) {
+  puts "VY_CORNER $corner setup"
+  report_worst_slack -max -corner $corner -digits 1
+  puts "VY_CORNER $corner hold"
+  report_worst_slack -min -corner $corner -digits 1
+}
+
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] == "POWER" || [$net getSigType] == "GROUND"} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] == "NULL"} {
+    incr unrouted
+  }
+}
+puts "VY_UNROUTED $unrouted"
+puts "VY_CELLS [llength [[ord::get_db_block] getInsts]]"
