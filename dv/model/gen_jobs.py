@@ -15,41 +15,42 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from vy_model import channel, ems, schedule  # noqa: E402
 from vy_model.encoder import Encoder, symbol_bits  # noqa: E402
 from vy_model.profiles import load as load_profile, validate  # noqa: E402
+from vy_model.regmap import REG  # noqa: E402
 
-# Register map
-REG_ID = 0x000
-REG_CTRL = 0x004
-REG_STATUS = 0x008
-REG_IRQ_STATUS = 0x00C
-REG_IRQ_ENABLE = 0x010
-REG_GAMMA = 0x014
-REG_ITER_MAX = 0x018
-REG_READ_TIMEOUT = 0x01C
-REG_WAIT_LIMIT = 0x020
-REG_ABORT = 0x024
-REG_OFS_STEP1 = 0x028
-REG_OFS_STEP2_LO = 0x02C
-REG_OFS_STEP2_HI = 0x030
-REG_LLR_STEP0 = 0x040
-REG_LLR_STEP1 = 0x044
-REG_LLR_STEP2_LO = 0x048
-REG_LLR_STEP2_HI = 0x04C
-REG_CNT = dict(page_drop=0x060, rsp_drop=0x064, rsp_late=0x068, decode=0x06C,
-               proto_err=0x070, timeout=0x074)
-ID_VALUE = 0x5659_0100
-ABORT_ALL = 0x100
+# Register map, from the C header so that the scripts follow any change to it
+REG_CNT = {name: REG[f"REG_CNT_{name.upper()}"]
+           for name in ("page_drop", "rsp_drop", "rsp_late", "decode", "proto_err", "timeout")}
+RESET_CHECKED = ("CTRL", "STATUS", "IRQ_STATUS", "IRQ_ENABLE", "GAMMA", "ITER_MAX",
+                 "READ_TIMEOUT", "WAIT_LIMIT", "OFS_STEP1", "OFS_STEP2_LO", "OFS_STEP2_HI",
+                 "LLR_STEP0", "LLR_STEP1", "LLR_STEP2_LO", "LLR_STEP2_HI")
+RESET_VALUES = {REG[f"REG_{name}"]: REG.get(f"{name}_RESET", 0) for name in RESET_CHECKED}
 
-IRQ_PACKET = 1 << 0
-IRQ_PROTO_ERR = 1 << 1
-IRQ_COMMIT_DONE = 1 << 2
-IRQ_COMMIT_ERR = 1 << 3
+PROF_VALID = REG["PROF_STATUS_VALID"]
+PROF_BUSY = REG["PROF_STATUS_BUSY"]
+PROF_STATE = PROF_VALID | PROF_BUSY | REG["PROF_STATUS_ERR_MASK"]
+PROF_STATE_LIVE = PROF_STATE | REG["PROF_STATUS_LIVE_MASK"]
+PROF_FLAGS_LIVE = PROF_VALID | PROF_BUSY | REG["PROF_STATUS_LIVE_MASK"]
+IRQ_COMMIT = REG["IRQ_COMMIT_DONE"] | REG["IRQ_COMMIT_ERR"]
+ENTRY_MASK = (REG["PROF_ENTRY_COL_MASK"] | REG["PROF_ENTRY_SHIFT_MASK"]
+              | REG["PROF_ENTRY_COEF_MASK"])
 
-RESET_VALUES = {
-    REG_CTRL: 0, REG_STATUS: 0, REG_IRQ_STATUS: 0, REG_IRQ_ENABLE: 0, REG_GAMMA: 0x0808,
-    REG_ITER_MAX: 0x000A0A0A, REG_READ_TIMEOUT: 0, REG_WAIT_LIMIT: 0, REG_OFS_STEP1: 0,
-    REG_OFS_STEP2_LO: 0, REG_OFS_STEP2_HI: 0, REG_LLR_STEP0: 0x00003010,
-    REG_LLR_STEP1: 0x28380818, REG_LLR_STEP2_LO: 0x040C141C, REG_LLR_STEP2_HI: 0x242C343C,
-}
+
+def field(name, value):
+    """Value placed in the named register field."""
+    return (value << REG[f"{name}_SHIFT"]) & REG[f"{name}_MASK"]
+
+
+def ctrl(epoch, enable=0):
+    return field("CTRL_EPOCH", epoch) | field("CTRL_ENABLE", enable)
+
+
+def entry_field(word, name):
+    return (word & REG[f"PROF_ENTRY_{name}_MASK"]) >> REG[f"PROF_ENTRY_{name}_SHIFT"]
+
+
+def with_entry_field(word, name, value):
+    return (word & ~REG[f"PROF_ENTRY_{name}_MASK"]) | field(f"PROF_ENTRY_{name}", value)
+
 
 SUCCESS, FAIL, ABORTED, TIMEOUT, READ_ERROR, INPUT_ERROR, BAD_PROFILE = range(7)
 BEATS = 72
@@ -61,38 +62,15 @@ BAD_SNR = 8.0
 TABLE_SNR = 12.6
 
 
-def prof_rows(p):
-    return 0x100 + 0x20 * p
-
-
-def prof_commit(p):
-    return 0x104 + 0x20 * p
-
-
-def prof_status(p):
-    return 0x108 + 0x20 * p
-
-
-def prof_timing(p):
-    return 0x10C + 0x20 * p
-
-
-def prof_entry(p, r, e):
-    return 0x1000 + 0x400 * p + 0x80 * r + 4 * e
-
-
-def prof_deg(p, r):
-    return 0x107C + 0x400 * p + 0x80 * r
-
-
 def seed_of(word):
     return int.from_bytes(hashlib.sha256(word.encode()).digest()[:8], "little")
 
 
-def pack(values, mask=0xFF):
+def pack(values, name):
+    """Byte-lane fields of an offset (OFS) or LLR table (LLR) register."""
     word = 0
     for k, v in enumerate(values):
-        word |= (int(v) & mask) << (8 * k)
+        word |= (int(v) << REG[f"{name}_SHIFT"](k)) & REG[f"{name}_MASK"](k)
     return word
 
 
@@ -271,50 +249,52 @@ class Script:
             self.read(addr, self.counters[name])
 
     def live_jobs(self, count):
-        self.read(REG_STATUS, count << 8, 0x3F00)
+        self.read(REG["REG_STATUS"], field("STATUS_LIVE", count), REG["STATUS_LIVE_MASK"])
 
     # Firmware
 
     def load_profile(self, slot, rows=None, degrees=None, words=None):
         if rows is None:
             rows, degrees, words = self.profile.register_words()
-        self.write(prof_rows(slot), rows)
+        self.write(REG["REG_PROF_ROWS"](slot), rows)
         for r in range(len(degrees)):
-            self.write(prof_deg(slot, r), degrees[r])
+            self.write(REG["REG_PROF_DEG"](slot, r), degrees[r])
             for e, w in enumerate(words[r]):
-                self.write(prof_entry(slot, r, e), w)
+                self.write(REG["REG_PROF_ENTRY"](slot, r, e), w)
 
     def commit_good(self, slot):
-        self.write(prof_commit(slot), 1)
-        self.poll(prof_status(slot), 0x1, 0x3)
-        self.read(prof_status(slot), 0x1, 0xF3)
+        self.write(REG["REG_PROF_COMMIT"](slot), REG["PROF_COMMIT_GO"])
+        self.poll(REG["REG_PROF_STATUS"](slot), PROF_VALID, PROF_VALID | PROF_BUSY)
+        self.read(REG["REG_PROF_STATUS"](slot), PROF_VALID, PROF_STATE)
         t = self.timing
-        self.read(prof_timing(slot), t.t_iter | t.t_fixed << 16)
-        self.read(REG_IRQ_STATUS, IRQ_COMMIT_DONE, IRQ_COMMIT_DONE)
-        self.write(REG_IRQ_STATUS, IRQ_COMMIT_DONE)
+        self.read(REG["REG_PROF_TIMING"](slot),
+                  field("PROF_TIMING_ITER", t.t_iter) | field("PROF_TIMING_FIXED", t.t_fixed))
+        self.read(REG["REG_IRQ_STATUS"], REG["IRQ_COMMIT_DONE"], REG["IRQ_COMMIT_DONE"])
+        self.write(REG["REG_IRQ_STATUS"], REG["IRQ_COMMIT_DONE"])
         self.profiles_timed.add(slot)
 
     def firmware(self, epoch, iter_max=None):
         """Reload after reset: profile 0, configuration, new epoch, then enable."""
-        self.read(REG_ID, ID_VALUE)
+        self.read(REG["REG_ID"], REG["ID_VALUE"])
         self.load_profile(0)
         self.commit_good(0)
-        self.write(REG_GAMMA, self.gamma[0] | self.gamma[1] << 8)
+        self.write(REG["REG_GAMMA"], field("GAMMA_CH", self.gamma[0]) | field("GAMMA_C2V", self.gamma[1]))
         self.set_iter_max(iter_max or self.iter_max)
-        self.write(REG_OFS_STEP1, pack(self.offsets[1]))
-        self.write(REG_OFS_STEP2_LO, pack(self.offsets[2][:4]))
-        self.write(REG_OFS_STEP2_HI, pack(self.offsets[2][4:]))
-        self.write(REG_LLR_STEP0, pack(self.tables[0], 0x3F))
-        self.write(REG_LLR_STEP1, pack(self.tables[1], 0x3F))
-        self.write(REG_LLR_STEP2_LO, pack(self.tables[2][:4], 0x3F))
-        self.write(REG_LLR_STEP2_HI, pack(self.tables[2][4:], 0x3F))
-        self.write(REG_CTRL, epoch << 8)
-        self.write(REG_CTRL, epoch << 8 | 1)
+        self.write(REG["REG_OFS_STEP1"], pack(self.offsets[1], "OFS"))
+        self.write(REG["REG_OFS_STEP2_LO"], pack(self.offsets[2][:4], "OFS"))
+        self.write(REG["REG_OFS_STEP2_HI"], pack(self.offsets[2][4:], "OFS"))
+        self.write(REG["REG_LLR_STEP0"], pack(self.tables[0], "LLR"))
+        self.write(REG["REG_LLR_STEP1"], pack(self.tables[1], "LLR"))
+        self.write(REG["REG_LLR_STEP2_LO"], pack(self.tables[2][:4], "LLR"))
+        self.write(REG["REG_LLR_STEP2_HI"], pack(self.tables[2][4:], "LLR"))
+        self.write(REG["REG_CTRL"], ctrl(epoch))
+        self.write(REG["REG_CTRL"], ctrl(epoch, enable=1))
         self.epoch = epoch
 
     def set_iter_max(self, limits):
         self.iter_max = list(limits)
-        self.write(REG_ITER_MAX, limits[0] | limits[1] << 8 | limits[2] << 16)
+        self.write(REG["REG_ITER_MAX"], sum((limits[s] << REG["ITER_MAX_SHIFT"](s)) & REG["ITER_MAX_MASK"](s)
+                                        for s in range(3)))
 
     def begin(self, epoch, iter_max=None):
         """The first firmware load goes to setup.txt, the rest of the case to script.txt."""
@@ -370,7 +350,7 @@ def jobs_abort(s):
     s.request(1, 1)
     s.add("WAIT", 50)
     s.live_jobs(1)
-    s.write(REG_ABORT, 1)
+    s.write(REG["REG_ABORT"], 1)
     s.expect(1, ABORTED, step=1)
     s.packets_seen(limit=200)
     s.add("NOREQ")
@@ -388,7 +368,7 @@ def jobs_abort(s):
     s.send_read("c0", w, tag=3, step=0)
     s.decoded("c0", r["iterations"], s.expect_decode(3, r))
     s.packets_seen()
-    s.write(REG_ABORT, 3)
+    s.write(REG["REG_ABORT"], 3)
     s.add("WAIT", 100)
     w, r = s.good()
     s.send_read("c1", w, tag=3, step=0)
@@ -413,7 +393,7 @@ def abort_in_decode(s, name, tag, last_step):
     s.timeline_reset()
     s.send_read(f"{name}0", w, tag=tag, step=0, last_step=last_step)
     s.add("AT", f"{name}0", s.mid_iteration(3))
-    s.write(REG_ABORT, tag)
+    s.write(REG["REG_ABORT"], tag)
     s.decoded(f"{name}0", 3)
     s.expect(tag, ABORTED, step=0)
     s.packets_seen(limit=2000)
@@ -433,7 +413,7 @@ def jobs_abort_all(s):
     s.send_read("d2", w, tag=6, step=0)
     s.live_jobs(3)
     s.add("AT", "d0", s.mid_iteration(2))
-    s.write(REG_ABORT, ABORT_ALL)
+    s.write(REG["REG_ABORT"], REG["ABORT_ALL"])
     s.decoded("d0", 2)
     for tag in (4, 5, 6):
         s.expect(tag, ABORTED, step=0)
@@ -444,7 +424,7 @@ def jobs_abort_all(s):
     s.packets_seen(limit=5000)
     s.add("NOREQ")
     s.live_jobs(0)
-    s.read(prof_status(0), 0x1, 0x3F03)
+    s.read(REG["REG_PROF_STATUS"](0), PROF_VALID, PROF_FLAGS_LIVE)
     s.check_counters()
 
     # Abort of a job whose step-1 read is loading, the rest of the read is drained
@@ -455,7 +435,7 @@ def jobs_abort_all(s):
     s.decoded("g0", 1)
     s.request(10, 1)
     s.send_read("g1", w, tag=10, step=1, last_step=1, strobes=[0])
-    s.write(REG_ABORT, 10)
+    s.write(REG["REG_ABORT"], 10)
     s.expect(10, ABORTED, step=1)
     s.packets_seen(limit=400)
     s.send_read("g2", w, tag=10, step=1, last_step=1, strobes=[1, 2])
@@ -547,7 +527,7 @@ def jobs_timer(s):
 
     # READ_TIMEOUT ends a lost step-1 read. The request stays outstanding, and its late
     # pages and response come after the tag has a new step-0 job.
-    s.write(REG_READ_TIMEOUT, 2000)
+    s.write(REG["REG_READ_TIMEOUT"], 2000)
     lost = s.bad(1)
     s.send_read("a0", lost, tag=6, step=0, last_step=1)
     s.decoded("a0", 1)
@@ -555,7 +535,7 @@ def jobs_timer(s):
     s.expect(6, TIMEOUT, step=1)
     s.packets_seen(limit=2600)
     s.counters["timeout"] += 1
-    s.write(REG_READ_TIMEOUT, 0)
+    s.write(REG["REG_READ_TIMEOUT"], 0)
     w, r = s.good()
     s.timeline_reset()
     s.send_read("a1", w, tag=6, step=0)
@@ -569,7 +549,7 @@ def jobs_timer(s):
 
     # Long output back-pressure with a short READ_TIMEOUT: the timer is frozen while
     # the input is stalled or carries other reads
-    s.write(REG_READ_TIMEOUT, 600)
+    s.write(REG["REG_READ_TIMEOUT"], 600)
     s.add("OUT", 0)
     slow = s.bad(1)
     s.timeline_reset()
@@ -590,11 +570,11 @@ def jobs_timer(s):
     s.counters["decode"] += 1
     s.packets_seen(limit=20000)
     s.add("NOREQ")
-    s.write(REG_READ_TIMEOUT, 0)
+    s.write(REG["REG_READ_TIMEOUT"], 0)
     s.check_counters()
 
     # WAIT_LIMIT ends a lost read while the input is kept busy with other jobs
-    s.write(REG_WAIT_LIMIT, 3000)
+    s.write(REG["REG_WAIT_LIMIT"], 3000)
     lost = s.bad(1)
     s.timeline_reset()
     s.send_read("c0", lost, tag=12, step=0, last_step=1)
@@ -608,7 +588,7 @@ def jobs_timer(s):
         s.decoded(f"c{tag}", r["iterations"], s.expect_decode(tag, r))
     s.packets_seen(limit=20000)
     s.response(12)
-    s.write(REG_WAIT_LIMIT, 0)
+    s.write(REG["REG_WAIT_LIMIT"], 0)
     s.add("NOREQ")
     s.live_jobs(0)
     s.check_counters()
@@ -662,8 +642,8 @@ def jobs_input(s):
     s.check_counters()
 
     # A step-0 page for a live tag is dropped with PROTO_ERR, the live job goes on
-    s.write(REG_IRQ_STATUS, 0xF)
-    s.write(REG_IRQ_ENABLE, IRQ_PROTO_ERR)
+    s.write(REG["REG_IRQ_STATUS"], REG["IRQ_MASK"])
+    s.write(REG["REG_IRQ_ENABLE"], REG["IRQ_PROTO_ERR"])
     s.add("IRQ", 0)
     live = s.bad(1)
     s.timeline_reset()
@@ -675,7 +655,7 @@ def jobs_input(s):
     s.counters["proto_err"] += 1
     s.add("WAIT", 20)
     s.add("IRQ", 1)
-    s.read(REG_IRQ_STATUS, IRQ_PROTO_ERR, IRQ_PROTO_ERR)
+    s.read(REG["REG_IRQ_STATUS"], REG["IRQ_PROTO_ERR"], REG["IRQ_PROTO_ERR"])
     s.read(REG_CNT["proto_err"], s.counters["proto_err"])
     s.live_jobs(1)
     s.send_read("e2", live, tag=5, step=1, last_step=1)
@@ -683,10 +663,10 @@ def jobs_input(s):
     r = s.decode(live, 1)
     s.decoded("e2", r["iterations"], s.expect_decode(5, r, step=1))
     s.packets_seen()
-    s.write(REG_IRQ_STATUS, IRQ_PROTO_ERR)
+    s.write(REG["REG_IRQ_STATUS"], REG["IRQ_PROTO_ERR"])
     s.add("IRQ", 0)
-    s.read(REG_IRQ_STATUS, 0, IRQ_PROTO_ERR)
-    s.write(REG_IRQ_ENABLE, 0)
+    s.read(REG["REG_IRQ_STATUS"], 0, REG["IRQ_PROTO_ERR"])
+    s.write(REG["REG_IRQ_ENABLE"], 0)
 
     # A page that starts while a read is incomplete ends that job and is a page of its own
     w = s.bad(1)
@@ -724,22 +704,24 @@ def bad_variants(profile):
     d[1] = 1
     variants.append((rows, d, words))
     w = [list(r) for r in words]
-    w[0][0] = (w[0][0] & ~0x3F) | 40
+    w[0][0] = with_entry_field(w[0][0], "COL", 40)
     variants.append((rows, degrees, w))
     w = [list(r) for r in words]
-    w[0][1] = (w[0][1] & ~0x3F) | (w[0][0] & 0x3F)
+    w[0][1] = with_entry_field(w[0][1], "COL", entry_field(w[0][0], "COL"))
     variants.append((rows, degrees, w))
-    base = words[0][0] & ~0x3F
-    w = [[base | c for c in range(18)], [base | c for c in range(17, 35)]]
+    base = words[0][0]
+    w = [[with_entry_field(base, "COL", c) for c in range(18)],
+         [with_entry_field(base, "COL", c) for c in range(17, 35)]]
     variants.append((2, [18, 18], w))
     w = [list(r) for r in words]
-    w[2][5] &= 0x0FFF
+    w[2][5] = with_entry_field(w[2][5], "COEF", 0)
     variants.append((rows, degrees, w))
     return variants
 
 
 def expected_code(rows, degrees, words):
-    entries = [[(x & 0x3F, (x >> 6) & 0x3F, x >> 12) for x in row] for row in words]
+    entries = [[tuple(entry_field(x, name) for name in ("COL", "SHIFT", "COEF")) for x in row]
+               for row in words]
     return validate(rows, list(degrees) + [0] * (rows - len(degrees)), entries)
 
 
@@ -752,20 +734,20 @@ def jobs_profile(s):
     s.decoded("a0", 1)
     s.request(1, 1)
     rows, degrees, words = s.profile.register_words()
-    s.write(prof_rows(0), 5, "SLVERR")
-    s.write(prof_deg(0, 0), 3, "SLVERR")
-    s.write(prof_entry(0, 1, 2), words[1][2] ^ 0x1000, "SLVERR")
-    s.write(prof_commit(0), 1, "SLVERR")
-    s.read(prof_status(0), 0x101, 0x3FF3)
-    s.read(prof_rows(0), rows, 0xF)
-    s.read(prof_deg(0, 0), degrees[0], 0x1F)
-    s.read(prof_entry(0, 1, 2), words[1][2], 0xFFFF)
+    s.write(REG["REG_PROF_ROWS"](0), 5, "SLVERR")
+    s.write(REG["REG_PROF_DEG"](0, 0), 3, "SLVERR")
+    s.write(REG["REG_PROF_ENTRY"](0, 1, 2), words[1][2] ^ field("PROF_ENTRY_COEF", 1), "SLVERR")
+    s.write(REG["REG_PROF_COMMIT"](0), REG["PROF_COMMIT_GO"], "SLVERR")
+    s.read(REG["REG_PROF_STATUS"](0), PROF_VALID | field("PROF_STATUS_LIVE", 1), PROF_STATE_LIVE)
+    s.read(REG["REG_PROF_ROWS"](0), rows, REG["PROF_ROWS_MASK"])
+    s.read(REG["REG_PROF_DEG"](0, 0), degrees[0], REG["PROF_DEG_MASK"])
+    s.read(REG["REG_PROF_ENTRY"](0, 1, 2), words[1][2], ENTRY_MASK)
     s.send_read("a1", live, tag=1, step=1, last_step=1)
     s.response(1)
     r = s.decode(live, 1)
     s.decoded("a1", r["iterations"], s.expect_decode(1, r, step=1))
     s.packets_seen()
-    s.read(prof_status(0), 0x001, 0x3FF3)
+    s.read(REG["REG_PROF_STATUS"](0), PROF_VALID, PROF_STATE_LIVE)
 
     # A second copy in slot 1 decodes, then loses its valid bit on a table write
     s.load_profile(1)
@@ -775,23 +757,23 @@ def jobs_profile(s):
     s.send_read("b0", w, tag=2, step=0, profile=1)
     s.decoded("b0", r["iterations"], s.expect_decode(2, r, profile=1), profile=1)
     s.packets_seen()
-    s.write(prof_deg(1, 0), degrees[0])
-    s.read(prof_status(1), 0x000, 0x3F03)
+    s.write(REG["REG_PROF_DEG"](1, 0), degrees[0])
+    s.read(REG["REG_PROF_STATUS"](1), 0, PROF_FLAGS_LIVE)
     w, _ = s.good(1)
     s.raw_page("b1", w, header(3, 0, profile=1, epoch=s.epoch))
     s.expect(3, BAD_PROFILE, step=0, profile=1)
     s.packets_seen(limit=400)
-    s.read(prof_status(0), 0x001, 0x3F03)
+    s.read(REG["REG_PROF_STATUS"](0), PROF_VALID, PROF_FLAGS_LIVE)
 
     # Commit errors, one rule at a time, in slot 2
     for rows_bad, degrees_bad, words_bad in bad_variants(s.profile):
         code = expected_code(rows_bad, degrees_bad, words_bad)
         s.load_profile(2, rows_bad, degrees_bad, words_bad)
-        s.write(prof_commit(2), 1)
-        s.poll(prof_status(2), 0x0, 0x2)
-        s.read(prof_status(2), code << 4, 0xF3)
-        s.read(REG_IRQ_STATUS, IRQ_COMMIT_ERR, IRQ_COMMIT_ERR | IRQ_COMMIT_DONE)
-        s.write(REG_IRQ_STATUS, IRQ_COMMIT_ERR)
+        s.write(REG["REG_PROF_COMMIT"](2), REG["PROF_COMMIT_GO"])
+        s.poll(REG["REG_PROF_STATUS"](2), 0, PROF_BUSY)
+        s.read(REG["REG_PROF_STATUS"](2), field("PROF_STATUS_ERR", code), PROF_STATE)
+        s.read(REG["REG_IRQ_STATUS"], REG["IRQ_COMMIT_ERR"], IRQ_COMMIT)
+        s.write(REG["REG_IRQ_STATUS"], REG["IRQ_COMMIT_ERR"])
     w, _ = s.good(1)
     s.raw_page("c0", w, header(4, 0, profile=2, epoch=s.epoch))
     s.expect(4, BAD_PROFILE, step=0, profile=2)
@@ -808,7 +790,7 @@ def check_reset_values(s):
         s.read(REG_CNT[name], 0)
         s.counters[name] = 0
     for slot in range(4):
-        s.read(prof_status(slot), 0, 0x3FF3)
+        s.read(REG["REG_PROF_STATUS"](slot), 0, PROF_STATE_LIVE)
 
 
 def jobs_reset(s):
@@ -858,8 +840,8 @@ def jobs_reset(s):
     s.add("AXIDELAY", 0)
     s.add("RESET", 4)
     s.timeline_reset()
-    s.background("W", f"{REG_CTRL:04x}", f"{6 << 8:08x}")
-    s.background("R", f"{REG_CTRL:04x}", f"{0:08x}", "ffffffff")
+    s.background("W", f"{REG['REG_CTRL']:04x}", f"{ctrl(6):08x}")
+    s.background("R", f"{REG['REG_CTRL']:04x}", f"{0:08x}", "ffffffff")
     s.background("RSP", s.label("c.rsp"), 4, 0, old)
     w, _ = s.good()
     s.background("PAGE", s.label("c.page"), f"{header(4, 0, epoch=old):05x}",
@@ -868,7 +850,7 @@ def jobs_reset(s):
     for port in ("aw", "w", "ar", "rsp"):
         s.add("CYCLE", port, "reset_end", 0)
     s.add("AXIDELAY", 3)
-    s.read(REG_CTRL, 6 << 8)
+    s.read(REG["REG_CTRL"], ctrl(6))
     s.read(REG_CNT["rsp_drop"], 1)
     s.read(REG_CNT["page_drop"], 0)
     s.firmware(epoch=6)
