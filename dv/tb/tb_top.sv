@@ -241,7 +241,10 @@ module tb_top;
   //   REQ label tag step [limit]
   //   NOREQ, WAIT cycles, AT label offset, MARK label, PKTS count [limit]
   //   OUT 0|1, IRQ 0|1, AXIDELAY cycles, RESET cycles, JOIN, AFTER cycles action
-  //   CYCLE aw|w|ar|rsp label offset
+  //   CYCLE aw|w|ar|rsp|event label offset, ORDER packet packet..., REQREADY 0|1
+  // CYCLE checks that the last transfer on a port, or a named event, fell in the cycle
+  // of the label plus the offset. ORDER takes indices of expect.txt and checks that
+  // those packets arrived in that order.
   logic [AxisW-1:0] page_beats[$];
   int background = 0;
   bit script_trace = 0;
@@ -298,6 +301,40 @@ module tb_top;
            ));
     mark(tokens[1], u_chan.script_requests[0].at);
     void'(u_chan.script_requests.pop_front());
+  endtask
+
+  task automatic script_order(line_t tokens, string where);
+    longint previous = -1;
+    for (int k = 1; k < tokens.size(); k++) begin
+      int index = int'(to_num(tokens[k]));
+      if (index >= vy_scoreboard::expected.size() || !vy_scoreboard::expected[index].received) begin
+        fail($sformatf("%s: packet %0d has not arrived", where, index));
+        return;
+      end
+      if (vy_scoreboard::expected[index].first_beat <= previous)
+        fail($sformatf(
+             "%s: %s arrived at cycle %0d, before the packet listed ahead of it (cycle %0d)",
+             where,
+             vy_scoreboard::describe(
+                 index
+             ),
+             vy_scoreboard::expected[index].first_beat,
+             previous
+             ));
+      previous = vy_scoreboard::expected[index].first_beat;
+    end
+  endtask
+
+  // Read request ready, held low to queue requests in the block. The channel model
+  // drives ready high in script mode, so the script overrides it from here.
+  task automatic script_request_ready(bit ready);
+    if (!ready) begin
+      force u_chan.rd_req_ready_o = 1'b0;
+    end else begin
+      force u_chan.rd_req_ready_o = 1'b1;
+      @(posedge clk);
+      release u_chan.rd_req_ready_o;
+    end
   endtask
 
   task automatic script_reset(int cycles);
@@ -373,13 +410,21 @@ module tb_top;
       "RESET": script_reset(int'(to_num(tokens[1])));
       "JOIN": while (background > 0) @(negedge clk);
       "CYCLE": begin
-        string what = tokens[1];
+        string  what = tokens[1];
         longint want = event_cycle(tokens[2]) + longint'(to_num(tokens[3]));
-        longint seen = what == "aw" ? u_axil.aw_cycle : what == "w" ? u_axil.w_cycle :
-            what == "ar" ? u_axil.ar_cycle : u_chan.last_rsp_cycle;
+        longint seen;
+        case (what)
+          "aw": seen = u_axil.aw_cycle;
+          "w": seen = u_axil.w_cycle;
+          "ar": seen = u_axil.ar_cycle;
+          "rsp": seen = u_chan.last_rsp_cycle;
+          default: seen = event_cycle(what);
+        endcase
         if (seen != want)
-          fail($sformatf("%s: %s transfer at cycle %0d, expected %0d", where, what, seen, want));
+          fail($sformatf("%s: %s at cycle %0d, expected %0d", where, what, seen, want));
       end
+      "ORDER": script_order(tokens, where);
+      "REQREADY": script_request_ready(to_num(tokens[1]) != 0);
       default: $fatal(1, "%s: unknown action '%s'", where, tokens[0]);
     endcase
     if (script_trace && (op == "PAGE" || op == "REQ" || op == "RSP"))
