@@ -161,11 +161,12 @@ class Script:
     def background(self, *fields):
         self.add("&", *fields)
 
-    def write(self, addr, data, resp=None):
-        self.add("W", f"{addr:04x}", f"{data:08x}", *([resp] if resp else []))
+    def write(self, addr, data, resp=None, lead=()):
+        self.add(*lead, "W", f"{addr:04x}", f"{data:08x}", *([resp] if resp else []))
 
-    def read(self, addr, data, mask=0xFFFFFFFF, resp=None):
-        self.add("R", f"{addr:04x}", f"{data:08x}", f"{mask:08x}", *([resp] if resp else []))
+    def read(self, addr, data, mask=0xFFFFFFFF, resp=None, lead=()):
+        self.add(*lead, "R", f"{addr:04x}", f"{data:08x}", f"{mask:08x}",
+                 *([resp] if resp else []))
 
     def poll(self, addr, data, mask):
         self.add("P", f"{addr:04x}", f"{data:08x}", f"{mask:08x}")
@@ -185,14 +186,15 @@ class Script:
         return self.page_index[key]
 
     def send_read(self, name, word, tag, step, profile=0, last_step=0, epoch=None,
-                  strobes=None):
-        """Pages of one read, the label names the last page."""
+                  strobes=None, lead=()):
+        """Pages of one read, the label names the last page. Leading fields such as
+        ("&",) run the pages in the background."""
         epoch = self.epoch if epoch is None else epoch
         pages, _ = self.strobes(word, step)
         order = range(len(pages)) if strobes is None else strobes
         for n, k in enumerate(order):
             label = name if n == len(order) - 1 else f"{name}.{k}"
-            self.add("PAGE", self.label(label),
+            self.add(*lead, "PAGE", self.label(label),
                      f"{header(tag, step, k, profile, last_step, epoch):05x}",
                      self.page(pages[k]), BEATS)
         return name
@@ -278,7 +280,8 @@ class Script:
         self.read(REG["REG_ID"], REG["ID_VALUE"])
         self.load_profile(0)
         self.commit_good(0)
-        self.write(REG["REG_GAMMA"], field("GAMMA_CH", self.gamma[0]) | field("GAMMA_C2V", self.gamma[1]))
+        self.write(REG["REG_GAMMA"],
+                   field("GAMMA_CH", self.gamma[0]) | field("GAMMA_C2V", self.gamma[1]))
         self.set_iter_max(iter_max or self.iter_max)
         self.write(REG["REG_OFS_STEP1"], pack(self.offsets[1], "OFS"))
         self.write(REG["REG_OFS_STEP2_LO"], pack(self.offsets[2][:4], "OFS"))
@@ -293,8 +296,10 @@ class Script:
 
     def set_iter_max(self, limits):
         self.iter_max = list(limits)
-        self.write(REG["REG_ITER_MAX"], sum((limits[s] << REG["ITER_MAX_SHIFT"](s)) & REG["ITER_MAX_MASK"](s)
-                                        for s in range(3)))
+        word = 0
+        for step, limit in enumerate(limits):
+            word |= (limit << REG["ITER_MAX_SHIFT"](step)) & REG["ITER_MAX_MASK"](step)
+        self.write(REG["REG_ITER_MAX"], word)
 
     def begin(self, epoch, iter_max=None):
         """The first firmware load goes to setup.txt, the rest of the case to script.txt."""
@@ -869,8 +874,411 @@ def jobs_reset(s):
     s.check_counters()
 
 
+# Same-cycle races. Each aimed transfer is checked with a CYCLE line, so that a change
+# of the schedule cannot turn a race into an ordinary case unnoticed.
+
+AXI_DELAY = 3
+
+
+def aimed(s, label, offset, ports=("aw", "w")):
+    for port in ports:
+        s.add("CYCLE", port, label, offset)
+
+
+def same_cycle_access(s, name, addr, old, new, mask=0xFFFFFFFF, after=None):
+    s.add("WAIT", 4)
+    s.add("AXIDELAY", 0)
+    s.add("MARK", s.label(name))
+    s.write(addr, new, lead=("&",))
+    s.read(addr, old, mask, lead=("&",))
+    s.add("JOIN")
+    aimed(s, name, 0, ("aw", "w", "ar"))
+    s.add("AXIDELAY", AXI_DELAY)
+    s.read(addr, new if after is None else after, mask)
+
+
+def race_axil(s):
+    s.begin(epoch=2)
+    _, _, words = s.profile.register_words()
+
+    # A plain register
+    timeout = REG["REG_READ_TIMEOUT"]
+    same_cycle_access(s, "timeout", timeout, 0, 1234)
+    s.write(timeout, 0)
+
+    # A profile table entry, in a slot with no committed profile
+    entry = REG["REG_PROF_ENTRY"](3, 4, 9)
+    old = words[1][9]
+    new = with_entry_field(old, "SHIFT", (entry_field(old, "SHIFT") + 17) % 64)
+    s.write(entry, old)
+    same_cycle_access(s, "entry", entry, old, new, ENTRY_MASK)
+
+    # A W1C write meets a read of the bit it clears
+    s.load_profile(1)
+    s.write(REG["REG_PROF_COMMIT"](1), REG["PROF_COMMIT_GO"])
+    s.poll(REG["REG_PROF_STATUS"](1), PROF_VALID, PROF_VALID | PROF_BUSY)
+    done = REG["IRQ_COMMIT_DONE"]
+    same_cycle_access(s, "irq", REG["REG_IRQ_STATUS"], done, done, REG["IRQ_MASK"], after=0)
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def race_profile(s):
+    s.begin(epoch=4)
+    entry, old, new = profile_race_entry(s)
+    live = PROF_VALID | field("PROF_STATUS_LIVE", 1)
+
+    # Creation and write in the same cycle: creation first, so the write gets SLVERR and
+    # the job decodes with the old table
+    w, r = s.good()
+    s.add("WAIT", 4)
+    s.add("AXIDELAY", 0)
+    s.send_read("a0", w, tag=1, step=0, lead=("&",))
+    s.write(entry, new, "SLVERR", lead=("&",))
+    s.add("JOIN")
+    aimed(s, "a0.first", 0)
+    s.add("AXIDELAY", AXI_DELAY)
+    s.read(REG["REG_PROF_STATUS"](0), live, PROF_STATE_LIVE)
+    s.read(entry, old, ENTRY_MASK)
+    s.decoded("a0", r["iterations"], s.expect_decode(1, r))
+    s.packets_seen()
+    s.read(REG["REG_PROF_STATUS"](0), PROF_VALID, PROF_STATE_LIVE)
+
+    # The write one cycle after the creation meets a live job
+    w, r = s.good()
+    s.add("WAIT", 4)
+    s.add("AXIDELAY", 0)
+    s.send_read("b0", w, tag=2, step=0, lead=("&",))
+    s.write(entry, new, "SLVERR", lead=("&", "AFTER", 1))
+    s.add("JOIN")
+    aimed(s, "b0.first", 1)
+    s.add("AXIDELAY", AXI_DELAY)
+    s.decoded("b0", r["iterations"], s.expect_decode(2, r))
+    s.packets_seen()
+    s.read(entry, old, ENTRY_MASK)
+    s.read(REG["REG_PROF_STATUS"](0), PROF_VALID, PROF_STATE_LIVE)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def profile_race_entry(s):
+    _, _, words = s.profile.register_words()
+    old = words[2][5]
+    new = with_entry_field(old, "SHIFT", (entry_field(old, "SHIFT") + 1) % 64)
+    return REG["REG_PROF_ENTRY"](0, 2, 5), old, new
+
+
+def race_profile_before(s):
+    """A write accepted one cycle before a job creation naming the profile comes first:
+    it clears the valid bit, so the page is refused with BAD_PROFILE."""
+    s.begin(epoch=4)
+    entry, old, new = profile_race_entry(s)
+    w, _ = s.good()
+    s.add("WAIT", 4)
+    s.add("AXIDELAY", 0)
+    s.add("MARK", s.label("write"))
+    s.write(entry, new, lead=("&",))
+    s.send_read("a0", w, tag=3, step=0, lead=("&", "AFTER", 1))
+    s.add("JOIN")
+    aimed(s, "write", 0)
+    s.add("CYCLE", "a0.first", "write", 1)
+    s.add("AXIDELAY", AXI_DELAY)
+    s.expect(3, BAD_PROFILE, step=0, profile=0)
+    s.packets_seen(limit=400)
+    s.read(REG["REG_PROF_STATUS"](0), 0, PROF_STATE_LIVE)
+    s.read(entry, new, ENTRY_MASK)
+
+    # Restore the profile and decode once more
+    s.write(entry, old)
+    s.commit_good(0)
+    w, r = s.good()
+    s.send_read("b0", w, tag=4, step=0)
+    s.decoded("b0", r["iterations"], s.expect_decode(4, r))
+    s.packets_seen()
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def abort_at_end(s, name, tag, word, last_step, iterations):
+    """Step-0 read of an idle block, aborted in the cycle of its end decision."""
+    read = s.send_read(f"{name}0", word, tag=tag, step=0, last_step=last_step)
+    due = s.decode_end(iterations)
+    s.add("AXIDELAY", 0)
+    s.add("AT", read, due)
+    s.write(REG["REG_ABORT"], field("ABORT_TAG", tag))
+    aimed(s, read, due)
+    s.add("AXIDELAY", AXI_DELAY)
+    return read
+
+
+def race_abort_finish(s):
+    s.begin(epoch=6, iter_max=[10, 10, 10])
+
+    # A success in the cycle of the abort finishes the job with its full packet
+    w, r = s.good()
+    read = abort_at_end(s, "a", tag=1, word=w, last_step=1, iterations=r["iterations"])
+    s.decoded(read, r["iterations"], s.expect_decode(1, r))
+    s.packets_seen()
+
+    # So does a failure at the job's last allowed step
+    s.set_iter_max([2, 10, 10])
+    w = s.bad(2)
+    read = abort_at_end(s, "b", tag=2, word=w, last_step=0, iterations=2)
+    s.decoded(read, 2, s.expect_decode(2, s.decode(w, 0)))
+    s.packets_seen()
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def race_abort_request(s):
+    """A failure that would request step 1 keeps the abort mark of the same cycle and
+    ends ABORTED without a request."""
+    s.begin(epoch=6, iter_max=[2, 10, 10])
+    w = s.bad(2)
+    read = abort_at_end(s, "a", tag=4, word=w, last_step=1, iterations=2)
+    s.decoded(read, 2)
+    s.expect(4, ABORTED, step=0)
+    s.packets_seen(limit=2000)
+    s.add("WAIT", 200)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def race_output(s):
+    s.begin(epoch=8, iter_max=[1, 10, 10])
+
+    # Output held while a decode packet streams. Its end decision makes the next decode
+    # packet wait for the buffer, and an abort ends a job that waits for a read. Both
+    # are pending when the output frees, and the decode packet must go first.
+    w = s.bad(1)
+    s.send_read("h0", w, tag=22, step=0, last_step=1)
+    s.decoded("h0", 1)
+    s.request(22, 1)
+    s.add("OUT", 0)
+    w, r = s.good(1)
+    s.send_read("h1", w, tag=21, step=0)
+    held = s.expect_decode(21, r)
+    w, r = s.good(1)
+    s.send_read("h2", w, tag=23, step=0)
+    waiting = s.expect_decode(23, r)
+    s.counters["decode"] += 2
+    s.add("AT", "h1", 2 * s.decode_end(1) + 100)
+    s.write(REG["REG_ABORT"], field("ABORT_TAG", 22))
+    status = s.expect(22, ABORTED, step=1)
+    s.add("WAIT", 20)
+    s.add("OUT", 1)
+    s.packets_seen()
+    s.add("ORDER", held, waiting, status)
+    s.response(22)
+    s.live_jobs(0)
+    s.timeline_reset()
+
+    # Output ready held high. A waiting job is aborted around the end decision of a
+    # decode. From the end decision on, the decode packet is pending and goes first,
+    # and at every offset the status-only packet never delays it (the timeline checks
+    # the decode packet's first beat).
+    for name, offset in (("a", -3), ("b", -2), ("c", -1), ("d", 0), ("e", 1)):
+        waiting = len(s.packets) + 1
+        decoding = waiting + 10
+        w = s.bad(1)
+        s.send_read(f"{name}0", w, tag=waiting, step=0, last_step=1)
+        s.decoded(f"{name}0", 1)
+        s.request(waiting, 1)
+        w, r = s.good(1)
+        read = s.send_read(f"{name}1", w, tag=decoding, step=0)
+        decode_packet = s.expect_decode(decoding, r)
+        s.decoded(read, r["iterations"], decode_packet)
+        due = s.decode_end(r["iterations"]) + offset
+        s.add("AXIDELAY", 0)
+        s.add("AT", read, due)
+        s.write(REG["REG_ABORT"], field("ABORT_TAG", waiting))
+        aimed(s, read, due)
+        s.add("AXIDELAY", AXI_DELAY)
+        status_packet = s.expect(waiting, ABORTED, step=1)
+        s.packets_seen()
+        if offset >= 0:
+            s.add("ORDER", decode_packet, status_packet)
+        s.response(waiting)
+        s.live_jobs(0)
+    s.add("NOREQ")
+    s.check_counters()
+
+
+def timer_race(s, name, tag, error, late=0):
+    """A failed step-0 decode requests step 1, which is never served, and the request's
+    response arrives in the cycle of the read timer's expiry plus late. The timer is
+    taken to expire READ_TIMEOUT cycles after the end decision that queued the request."""
+    w = s.bad(1)
+    read = s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
+    s.decoded(read, 1)
+    s.request(tag, 1)
+    expiry = s.decode_end(1) + s.read_timeout + late
+    s.add("AT", read, expiry)
+    s.response(tag, error=error, name=f"{name}.rsp")
+    s.add("CYCLE", "rsp", read, expiry)
+
+
+def race_timer(s):
+    s.begin(epoch=10, iter_max=[1, 1, 10])
+    s.read_timeout = 300
+    s.write(REG["REG_READ_TIMEOUT"], s.read_timeout)
+
+    # An error response in the cycle of the expiry wins: READ_ERROR, no timeout
+    timer_race(s, "a", tag=1, error=1)
+    s.expect(1, READ_ERROR, step=1)
+    s.packets_seen(limit=400)
+    s.check_counters()
+
+    # A good response in that cycle only closes the request, and the timer ends the
+    # job. The response is not dropped, so the tag's next request goes out at once.
+    timer_race(s, "b", tag=2, error=0)
+    s.expect(2, TIMEOUT, step=1)
+    s.counters["timeout"] += 1
+    s.packets_seen(limit=400)
+    s.check_counters()
+    w = s.bad(1)
+    s.send_read("b2", w, tag=2, step=0, last_step=1)
+    s.decoded("b2", 1)
+    s.request(2, 1, limit=s.decode_end(1) + 50)
+    s.write(REG["REG_READ_TIMEOUT"], 0)
+    s.send_read("b3", w, tag=2, step=1, last_step=1)
+    s.response(2)
+    r = s.decode(w, 1)
+    s.decoded("b3", r["iterations"], s.expect_decode(2, r, step=1))
+    s.packets_seen()
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def race_timer_late(s):
+    """One cycle after the expiry an error response comes too late: TIMEOUT. With
+    race_timer this pins the expiry cycle. What the late response does to the response
+    counters is not specified, so only CNT_TIMEOUT and CNT_DECODE are read."""
+    s.begin(epoch=10, iter_max=[1, 1, 10])
+    s.read_timeout = 300
+    s.write(REG["REG_READ_TIMEOUT"], s.read_timeout)
+    timer_race(s, "a", tag=3, error=1, late=1)
+    s.expect(3, TIMEOUT, step=1)
+    s.counters["timeout"] += 1
+    s.packets_seen(limit=400)
+    s.read(REG_CNT["timeout"], s.counters["timeout"])
+    s.read(REG_CNT["decode"], s.counters["decode"])
+    s.write(REG["REG_READ_TIMEOUT"], 0)
+    s.add("NOREQ")
+    s.live_jobs(0)
+
+
+def race_counter(s):
+    """Two jobs whose WAIT_LIMIT expires in the same cycle: one waits for a step-1 read
+    queued at an end decision, the other is created in that cycle by a step-0 page that
+    never ends. The page also starts a cycle either side and two cycles after, and
+    CNT_TIMEOUT must count both jobs every time. A reset clears the unfinished page."""
+    s.begin(epoch=13, iter_max=[1, 1, 10])
+    limit = 500
+    for n, offset in enumerate((0, -1, 1, 2)):
+        name = "abcd"[n]
+        s.write(REG["REG_WAIT_LIMIT"], limit)
+        w = s.bad(1)
+        read = s.send_read(f"{name}0", w, tag=2, step=0, last_step=1)
+        s.decoded(read, 1)
+        due = s.decode_end(1) + offset
+        s.add("AT", read, due)
+        w, _ = s.good(1)
+        s.raw_page(f"{name}1", w, header(3, 0, epoch=s.epoch), beats=40, last=False)
+        s.add("CYCLE", f"{name}1.first", read, due)
+        s.request(2, 1)
+        s.expect(2, TIMEOUT, step=1)
+        s.expect(3, TIMEOUT, step=0)
+        s.counters["timeout"] += 2
+        s.packets_seen(limit=limit + 400)
+        s.read(REG_CNT["timeout"], s.counters["timeout"])
+        s.read(REG_CNT["decode"], s.counters["decode"])
+        s.response(2)
+        s.add("RESET", 4)
+        s.timeline_reset()
+        check_reset_values(s)
+        s.firmware(epoch=14 + n)
+
+    w, r = s.good()
+    s.send_read("e0", w, tag=3, step=0)
+    s.decoded("e0", r["iterations"], s.expect_decode(3, r))
+    s.packets_seen()
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def race_commit_read(s):
+    """A read of a table entry waits while another profile commits, and a write to the
+    same entry follows it at once. The read must return the old value."""
+    s.begin(epoch=9)
+    _, _, words = s.profile.register_words()
+    s.load_profile(1)
+    entry = REG["REG_PROF_ENTRY"](2, 3, 7)
+    old = words[3][7]
+    new = with_entry_field(old, "SHIFT", (entry_field(old, "SHIFT") + 1) % 64)
+    s.write(entry, old)
+    s.add("AXIDELAY", 0)
+    s.write(REG["REG_PROF_COMMIT"](1), REG["PROF_COMMIT_GO"])
+    s.add("MARK", s.label("read"))
+    s.read(entry, old, ENTRY_MASK, lead=("&",))
+    s.write(entry, new, lead=("&", "AFTER", 1))
+    s.add("JOIN")
+    s.add("CYCLE", "ar", "read", 0)
+    aimed(s, "read", 1)
+    s.read(REG["REG_PROF_STATUS"](1), PROF_BUSY, PROF_BUSY)
+    s.add("AXIDELAY", AXI_DELAY)
+    s.poll(REG["REG_PROF_STATUS"](1), PROF_VALID, PROF_VALID | PROF_BUSY)
+    s.read(entry, new, ENTRY_MASK)
+    s.read(REG["REG_IRQ_STATUS"], REG["IRQ_COMMIT_DONE"], IRQ_COMMIT)
+    s.live_jobs(0)
+
+
+def jobs_request_order(s):
+    """Read requests and status-only packets leave in age order. Requests are held at
+    the port while three jobs fail at step 0 with tags 12, 20 and 3, and the aborts of
+    tags 20, 12 and 3 end three jobs while the output is held."""
+    s.begin(epoch=11, iter_max=[1, 1, 10])
+    tags = (12, 20, 3)
+    s.add("REQREADY", 0)
+    for tag in tags:
+        w = s.bad(1)
+        s.send_read(f"q{tag}", w, tag=tag, step=0, last_step=1)
+        s.decoded(f"q{tag}", 1)
+    s.add("AT", f"q{tags[-1]}", 3 * s.decode_end(1))
+    s.add("MARK", s.label("release"))
+    s.add("REQREADY", 1)
+    for tag in tags:
+        s.request(tag, 1, name=f"r{tag}")
+    s.add("CYCLE", f"r{tags[0]}", "release", 0)
+
+    # Tag 20's packet is presented first and held, tags 12 and 3 then queue behind it
+    s.add("OUT", 0)
+    packets = []
+    for tag in (20, 12, 3):
+        s.write(REG["REG_ABORT"], field("ABORT_TAG", tag))
+        packets.append(s.expect(tag, ABORTED, step=1))
+        s.add("WAIT", 20)
+    s.add("OUT", 1)
+    s.packets_seen(limit=200)
+    s.add("ORDER", *packets)
+    for tag in tags:
+        s.response(tag)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
 SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs_timer, jobs_input,
-                                     jobs_profile, jobs_reset)}
+                                     jobs_profile, jobs_reset, jobs_request_order, race_axil,
+                                     race_profile, race_profile_before, race_abort_finish,
+                                     race_abort_request, race_output, race_timer,
+                                     race_timer_late, race_counter, race_commit_read)}
 
 
 def main():
