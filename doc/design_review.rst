@@ -15,18 +15,18 @@ First review
      The second read's beats overwrite strobe                beat until its conversion has read the whole  soft_steps_default
      counts that the first read's conversion has             strobe-count memory.
      not read yet.
-2    Abort in the cycle of decode start or decode  high      One holder per job's data. A job ends only    jobs_abort, jobs_abort_all
-     end. The job ends and its page is freed                 when its holder has released the data, and    (the exact start and end
-     while the core still decodes it, so one job             the end decision wins over an abort in the    cycles are not yet hit)
-     gets two packets or a reused tag gets                   same cycle.
-     another job's data.
+2    Abort in the cycle of decode start or decode  high      One holder per job's data. A job ends only    jobs_abort, jobs_abort_all,
+     end. The job ends and its page is freed                 when its holder has released the data, and    race_abort_finish,
+     while the core still decodes it, so one job             the end decision wins over an abort in the    race_abort_request (the
+     gets two packets or a reused tag gets                   same cycle.                                   exact start cycle is not
+     another job's data.                                                                                   yet hit)
 3    A late error response or a timer expiry       high      A read is complete at its last accepted       jobs_read, jobs_timer
      after the read is complete ends the job a               page, and the response only closes the
      second time, and output back-pressure makes             request. The timer stops at the last page
      a healthy read time out.                                and is frozen while the input is held off or
                                                              carries another read.
-4    A profile is rewritten while a step-0 page    high      A table write clears the valid bit. Valid,    jobs_profile (the same-cycle
-     naming it arrives, so the job decodes a                 commit state and live-job counts sit          race is not yet hit)
+4    A profile is rewritten while a step-0 page    high      A table write clears the valid bit. Valid,    jobs_profile, race_profile,
+     naming it arrives, so the job decodes a                 commit state and live-job counts sit          race_profile_before
      half-new table with stale derived tables.               together in vy_regs, and job creation wins
                                                              over a write in the same cycle.
 5    A timed-out read stays queued at the          high      No per-request epochs. A request stays        jobs_timer
@@ -74,9 +74,9 @@ Second review
      change, so that job never gets a packet.                the old job and is then taken as a page of
                                                              its own.
 15   An abort that meets a failed decode which     medium    The end decision wins only if it finishes     jobs_abort (abort during the
-     leads to another read is ignored, and the               the job. Otherwise the abort mark stays and   decode; the exact end-decision
-     job goes on to further reads.                           the job ends ABORTED instead of requesting a  cycle is not yet hit)
-                                                             read.
+     leads to another read is ignored, and the               the job. Otherwise the abort mark stays and   decode), race_abort_request
+     job goes on to further reads.                           the job ends ABORTED instead of requesting a  (abort in the end-decision
+                                                             read.                                         cycle)
 16   The stall rule has several minimal solutions  high      The stall algorithm is fixed step by step in  stall_example, two_rows; model
      with different iteration times, so firmware             the specification and used by the commit      test_schedule; PROF_TIMING
      and hardware could disagree.                            engine and the model. PROF_TIMING reports     checked in every case

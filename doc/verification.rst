@@ -77,13 +77,77 @@ case                     purpose
 ``jobs_reset``           reset in mid-page, mid-decode and mid-packet, outputs low in
                          reset, an access on every port in the first cycle after it,
                          stale-epoch traffic afterwards
+``jobs_request_order``   read requests held at the port while tags 12, 20 and 3 fail
+                         in that order, so they must leave as 12, 20, 3, and
+                         status-only packets of tags 20, 12 and 3 queued behind a held
+                         output, which must leave in that order
+``race_axil``            a read and a write of the same register in one cycle, for
+                         ``READ_TIMEOUT``, a profile entry and a W1C bit of
+                         ``IRQ_STATUS``: the read returns the old value
+``race_profile``         a table write in the cycle of a job creation naming the
+                         profile, and one cycle later: SLVERR, the job decodes with
+                         the old table
+``race_profile_before``  the same write one cycle before the creation: OKAY, valid
+                         cleared, the page ends BAD_PROFILE
+``race_abort_finish``    an abort in the cycle of an end decision that succeeds, and
+                         of one that fails at the job's last step: the job ends with
+                         its own outcome and full packet
+``race_abort_request``   an abort in the cycle of a failed end decision below the
+                         last step: ABORTED, no request
+``race_output``          a status-only and a decode packet both pending when a held
+                         output frees, and a waiting job aborted from 3 cycles before
+                         to 1 cycle after a decode's end decision: decode packet first,
+                         never delayed
+``race_timer``           an error response and a good response in the cycle of the
+                         read timer's expiry: READ_ERROR, and TIMEOUT with the request
+                         closed so that the tag's next request leaves at once
+``race_timer_late``      an error response one cycle after the expiry: TIMEOUT
+``race_counter``         two jobs ended by ``WAIT_LIMIT`` in the same cycle, and with
+                         the second job created one cycle earlier or one or two
+                         cycles later: ``CNT_TIMEOUT`` counts both every time
+``race_commit_read``     a read of a profile entry that waits while another profile
+                         commits, with a write to the same entry in the next cycle:
+                         the read returns the old value
 =======================  ============================================================
 
 Not yet covered: soft steps on the worn profile (its case generator is too slow
-for CI so far), an abort or a timer expiry in the exact cycle of an end decision or
-a response, two events on one counter in one cycle, and a job creation in the same
-cycle as a write to its profile. ``all_tags`` does not hold all 32 jobs live at once,
-because the channel model serves a requested read within a few cycles.
+for CI so far) and an abort in the exact cycle of a decode start. ``all_tags`` does
+not hold all 32 jobs live at once, because the channel model serves a requested read
+within a few cycles.
+
+The ``race_*`` cases hit the rows of the table of simultaneous requests in
+``interface.rst`` in their exact cycle. The cycle of an end decision comes from the
+decode timing of ``specification.rst`` (``Y = E + T_conv + T_head + I T_iter + T_tail -
+2`` on an idle block), and every case checks with a ``CYCLE`` line that the aimed
+transfer fell in the intended cycle. We take a register access to happen in the cycle
+of its AW and W handshake (AR for a read), and the read timer to expire
+``READ_TIMEOUT`` cycles after the end decision that queued the request.
+``interface.rst`` fixes neither cycle, so both are assumptions of these cases.
+
+Known failures
+--------------
+
+These cases fail on the current RTL and run with ``--known-fail``:
+
+=======================  ============================================================
+case                     seen
+=======================  ============================================================
+``race_commit_read``     the read returns the new value of the entry
+``jobs_request_order``   held requests leave lowest tag first (12, 3, 20)
+``race_abort_request``   the step-1 request is sent and the job ends ABORTED at step 1.
+                         An abort stops the request only when its write is accepted
+                         two or more cycles before the end decision.
+``race_profile_before``  the write gets SLVERR and the job decodes. A write takes
+                         effect before a creation only when it is accepted two or
+                         more cycles earlier.
+``race_timer_late``      the error response still wins (READ_ERROR). It loses from
+                         two cycles after the expiry taken above.
+=======================  ============================================================
+
+The last three depend on the cycles that ``interface.rst`` leaves open. They will
+pass or move once the document fixes when a register write takes effect and when a
+read timer expires.
+
 
 Invariants
 ----------
