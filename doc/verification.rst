@@ -35,8 +35,8 @@ Test plan
 
 The cases live in ``dv/tests/cases`` as JSON files with readable seed names. Cases
 built by ``dv/model/gen_vectors.py`` stream codewords through the block, and the
-``jobs_*`` cases are built by ``dv/model/gen_jobs.py`` as scripts of register
-accesses, pages, responses and resets with exact expected outcomes. Every case runs on
+``jobs_*`` and ``race_*`` cases are built by ``dv/model/gen_jobs.py`` as scripts of
+register accesses, pages, responses and resets with exact expected outcomes. Every case runs on
 the same testbench binary.
 
 =======================  ============================================================

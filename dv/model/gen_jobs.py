@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the directed job-flow script of one jobs_* case for the top-level testbench."""
+"""Write the directed script of one jobs_* or race_* case for the top-level testbench."""
 
 import argparse
 import hashlib
@@ -1108,7 +1108,7 @@ def race_output(s):
     s.check_counters()
 
 
-def timer_race(s, name, tag, error, late=0):
+def timer_race(s, name, tag, error, limit, late=0):
     """A failed step-0 decode requests step 1, which is never served, and the request's
     response arrives in the cycle of the read timer's expiry plus late. The timer is
     taken to expire READ_TIMEOUT cycles after the end decision that queued the request."""
@@ -1116,7 +1116,7 @@ def timer_race(s, name, tag, error, late=0):
     read = s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
     s.decoded(read, 1)
     s.request(tag, 1)
-    expiry = s.decode_end(1) + s.read_timeout + late
+    expiry = s.decode_end(1) + limit + late
     s.add("AT", read, expiry)
     s.response(tag, error=error, name=f"{name}.rsp")
     s.add("CYCLE", "rsp", read, expiry)
@@ -1124,18 +1124,18 @@ def timer_race(s, name, tag, error, late=0):
 
 def race_timer(s):
     s.begin(epoch=10, iter_max=[1, 1, 10])
-    s.read_timeout = 300
-    s.write(REG["REG_READ_TIMEOUT"], s.read_timeout)
+    limit = 300
+    s.write(REG["REG_READ_TIMEOUT"], limit)
 
     # An error response in the cycle of the expiry wins: READ_ERROR, no timeout
-    timer_race(s, "a", tag=1, error=1)
+    timer_race(s, "a", tag=1, error=1, limit=limit)
     s.expect(1, READ_ERROR, step=1)
     s.packets_seen(limit=400)
     s.check_counters()
 
     # A good response in that cycle only closes the request, and the timer ends the
     # job. The response is not dropped, so the tag's next request goes out at once.
-    timer_race(s, "b", tag=2, error=0)
+    timer_race(s, "b", tag=2, error=0, limit=limit)
     s.expect(2, TIMEOUT, step=1)
     s.counters["timeout"] += 1
     s.packets_seen(limit=400)
@@ -1160,9 +1160,9 @@ def race_timer_late(s):
     race_timer this pins the expiry cycle. What the late response does to the response
     counters is not specified, so only CNT_TIMEOUT and CNT_DECODE are read."""
     s.begin(epoch=10, iter_max=[1, 1, 10])
-    s.read_timeout = 300
-    s.write(REG["REG_READ_TIMEOUT"], s.read_timeout)
-    timer_race(s, "a", tag=3, error=1, late=1)
+    limit = 300
+    s.write(REG["REG_READ_TIMEOUT"], limit)
+    timer_race(s, "a", tag=3, error=1, limit=limit, late=1)
     s.expect(3, TIMEOUT, step=1)
     s.counters["timeout"] += 1
     s.packets_seen(limit=400)
