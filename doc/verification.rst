@@ -79,8 +79,8 @@ case                     purpose
                          stale-epoch traffic afterwards
 ``jobs_request_order``   read requests held at the port while tags 12, 20 and 3 fail
                          in that order, so they must leave as 12, 20, 3, and
-                         status-only packets of tags 20, 12 and 3 queued behind a held
-                         output, which must leave in that order
+                         status-only packets of tags 20, 12, 9, 6 and 3 queued behind a
+                         held output, which must leave in that order
 ``race_axil``            a read and a write of the same register in one cycle, for
                          ``READ_TIMEOUT``, a profile entry and a W1C bit of
                          ``IRQ_STATUS``: the read returns the old value
@@ -133,7 +133,8 @@ These cases fail on the current RTL and run with ``--known-fail``:
 case                     seen
 =======================  ============================================================
 ``race_commit_read``     the read returns the new value of the entry
-``jobs_request_order``   held requests leave lowest tag first (12, 3, 20)
+``jobs_request_order``   held requests leave lowest tag first (12, 3, 20), and the
+                         status-only packet of tag 3 leaves before that of tag 6
 ``race_abort_request``   the step-1 request is sent and the job ends ABORTED at step 1.
                          An abort stops the request only when its write is accepted
                          two or more cycles before the end decision.

@@ -1241,8 +1241,8 @@ def race_commit_read(s):
 
 def jobs_request_order(s):
     """Read requests and status-only packets leave in age order. Requests are held at
-    the port while three jobs fail at step 0 with tags 12, 20 and 3, and the aborts of
-    tags 20, 12 and 3 end three jobs while the output is held."""
+    the port while three jobs fail at step 0 with tags 12, 20 and 3. Later five waiting
+    jobs are aborted in descending tag order while the output is held."""
     s.begin(epoch=11, iter_max=[1, 1, 10])
     tags = (12, 20, 3)
     s.add("REQREADY", 0)
@@ -1256,18 +1256,24 @@ def jobs_request_order(s):
     for tag in tags:
         s.request(tag, 1, name=f"r{tag}")
     s.add("CYCLE", f"r{tags[0]}", "release", 0)
+    for tag in (9, 6):
+        w = s.bad(1)
+        s.send_read(f"q{tag}", w, tag=tag, step=0, last_step=1)
+        s.decoded(f"q{tag}", 1)
+        s.request(tag, 1, name=f"r{tag}")
 
-    # Tag 20's packet is presented first and held, tags 12 and 3 then queue behind it
+    # Tag 20's packet is presented first and held, the others queue behind it
     s.add("OUT", 0)
+    aborted = (20, 12, 9, 6, 3)
     packets = []
-    for tag in (20, 12, 3):
+    for tag in aborted:
         s.write(REG["REG_ABORT"], field("ABORT_TAG", tag))
         packets.append(s.expect(tag, ABORTED, step=1))
         s.add("WAIT", 20)
     s.add("OUT", 1)
-    s.packets_seen(limit=200)
+    s.packets_seen(limit=300)
     s.add("ORDER", *packets)
-    for tag in tags:
+    for tag in aborted:
         s.response(tag)
     s.add("NOREQ")
     s.live_jobs(0)
