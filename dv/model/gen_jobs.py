@@ -877,6 +877,7 @@ def jobs_reset(s):
 # Same-cycle races. Each aimed transfer is checked with a CYCLE line, so that a change
 # of the schedule cannot turn a race into an ordinary case unnoticed.
 
+# Default channel delay of the AXI4-Lite master
 AXI_DELAY = 3
 
 
