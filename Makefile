@@ -46,14 +46,17 @@ SYNTH_DIR := $(abspath $(BUILD))/synth_$(SYNTH_TOP)
 synth:
 	$(MAKE) -j3 $(addprefix synth-part-,$(SYNTH_PARTS))
 	VY_LIBS="$(STA_LIBS)" VY_TOP=$(SYNTH_TOP) VY_ROOT=$(CURDIR) VY_DATA_ONLY=1 \
-	  VY_NETLIST="$(foreach part,$(SYNTH_PARTS),$(SYNTH_DIR)/$(part)/results/asap7/$(part)/base/1_2_yosys.v)" \
+	  VY_NETLIST="$(foreach part,$(SYNTH_PARTS),$(SYNTH_DIR)/$(part)/netlist.v)" \
 	  sta -no_init -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log
 	$(PYTHON) syn/check_synth.py $(SYNTH_DIR) $(SYNTH_PARTS)
 
+# The frontend leaves parameters on black-box instances, which the timer cannot read
 synth-part-%:
 	mkdir -p $(SYNTH_DIR)/$*
 	cd $(SYNTH_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  DESIGN_NAME=$* NUM_CORES=$(JOBS) synth > flow.log 2>&1
+	  DESIGN_NAME=$* NUM_CORES=$(JOBS) results/asap7/$*/base/1_2_yosys.v > flow.log 2>&1
+	perl -0pe 's/\b(vy_\w+_lane) #\(.*?\n  \)/$$1/gs' \
+	  $(SYNTH_DIR)/$*/results/asap7/$*/base/1_2_yosys.v > $(SYNTH_DIR)/$*/netlist.v
 
 # Place and route, unit by unit from the same configuration and SDC
 PNR_UNITS ?= vy_vnp_lane vy_cnp_lane vy_ingest vy_mem vy_rrc vy_regs vy_sched vy_synd

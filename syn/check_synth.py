@@ -60,14 +60,16 @@ def main(build, parts):
         for name, cells, area in rows:
             print(f"{name:56} {cells:>9} {area:>11.1f}")
         totals[part] = rows[0][1:]
-        for count, name in re.findall(r"^\s+(\d+)\s+[\d.]+\s+(fake\w+)$", text, re.M):
+        netlist = base / "netlist.v"
+        if not netlist.is_file():
+            fail(f"missing {netlist}")
+        for name in re.findall(r"^\s*(fake\w+)\s+\S+\s*\(", netlist.read_text(), re.M):
             macros.setdefault(part, {}).setdefault(name, 0)
-            macros[part][name] += int(count)
+            macros[part][name] += 1
     cells, area = totals[top]
     copies = {part: 1 for part in parts}
     for lane in parts[:-1]:
-        netlist = build / top / f"results/asap7/{top}/base/1_2_yosys.v"
-        copies[lane] = lane_count(netlist, lane)
+        copies[lane] = lane_count(build / top / "netlist.v", lane)
         if copies[lane] == 0:
             fail(f"no instance of {lane} in the netlist of {top}")
         cells += copies[lane] * totals[lane][0] - copies[lane]
