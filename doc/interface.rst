@@ -101,6 +101,10 @@ Packets are never interleaved. A status-only packet is presented only while no
 decode packet is pending, so with ready held high it never delays a decode packet.
 The tag of a job is free again once its status beat has been accepted.
 
+Status-only packets leave in the order in which their jobs ended. Jobs that end in
+the same cycle, for example all jobs waiting for a read when every job is aborted,
+go in order of tag, lowest first.
+
 Read requests and responses
 ---------------------------
 
@@ -133,6 +137,28 @@ request. A request stays outstanding until its response arrives, even when its j
 has ended, and the next request for the same tag is held back until then. Responses
 for a tag with no outstanding request, or with another epoch, are dropped and
 counted. ``rd_rsp_ready_o`` is high whenever the block is out of reset.
+
+Request order
+~~~~~~~~~~~~~
+
+Requests are presented in the order in which they were queued, oldest first. A
+request is queued in the first cycle in which it can be sent: its decode has
+failed, no earlier request of its tag is outstanding or still presented, and no
+cancelled request of its tag is still in the queue. A request that waits for the
+response to its tag's previous request is therefore not queued yet, and it holds
+back no other tag. Requests queued in the same cycle are presented lowest tag first.
+The queue holds at most one request per tag.
+
+When a job ends while its request is queued (abort, timeout or any other end), the
+request is cancelled and never presented. It keeps its place until it reaches the
+head of the queue, where it is dropped in one cycle, and only then can a new job on
+the same tag queue a request. A request that is already presented is not withdrawn,
+and neither is one that moves to the port in the cycle its job ends. Such a request
+is sent, stays outstanding until its response, and the pages of its read are
+dropped and counted. Reset clears the queue.
+
+While ``rd_req_ready_i`` is high, a request is presented at most 34 cycles after the
+cycle in which it was queued (the number of tags plus two).
 
 Job outcomes
 ------------
@@ -278,5 +304,10 @@ abort and the decode's end decision in the same cycle    end decision first when
                                                          finishes the job
 read timer expiry and the read's response                response first
 status-only and decode packet ready together             decode packet first
+two read requests queued in the same cycle               lower tag presented first
+two jobs with status-only packets ending in the same     lower tag first
+cycle
+end of a job and the move of its request to the port     request sent, pages of its
+in the same cycle                                        read dropped
 two events on one counter                                both counted
 =======================================================  ===========================

@@ -127,3 +127,29 @@ Each job has one holder of its data at a time: ``vy_ingest`` while its read load
 converts, ``vy_sched`` while the page waits in the ready queue, the core during
 decode and ``vy_synd`` from the end decision. ``vy_rrc`` ends a job only when its
 holder has released its data, and reports the status-only outcomes to ``vy_synd``.
+
+Read requests and status-only completions leave ``vy_rrc`` through two FIFOs of tags
+(``vy_rrc_fifo``), each as deep as there are tags. A FIFO takes any set of tags in
+one cycle and writes them at the tail lowest tag first, at slot ``tail + rank``,
+where the rank of a tag is the number of lower tags pushed with it. The head is read
+through the head pointer, so nothing on the issue path searches the tags. Each tag
+keeps a held bit, which the assertions use to check that no tag is pushed twice.
+
+Both FIFOs are fed from a register of the tags queued in the previous cycle, which
+keeps the rank logic off the job event logic. A request is queued when it can be
+sent, which is checked for every tag after the job events of the cycle. Ending a
+job clears the live bit of its request but leaves the tag in the FIFO. At the head,
+an entry whose live bit is clear is popped without a load, and a live entry is
+loaded into the request output register when that register is free or accepted.
+With the request port ready, the FIFO therefore pops one entry every cycle. The
+tag's next request waits until the cancelled entry has left, so that every tag has
+at most one entry and the FIFO never overflows.
+
+Each job's status-only completion is pushed in the cycle after the job ends and is
+never cancelled. Reset empties both FIFOs.
+
+For example, say tags 5 and 2 fail their decodes in consecutive cycles while tag 9
+waits for the response to its previous request. The FIFO then holds 5 and 2, in
+that order. When the response for tag 9 arrives, 9 joins behind them, and if tag 2
+is aborted before it reaches the head, its entry is dropped there in one cycle and
+the port sees 5 and then 9.

@@ -6,6 +6,7 @@ common/vy_ram_1r1w.sv
 common/vy_sel6of16.sv
 regs/vy_regs.sv
 ingest/vy_ingest.sv
+rrc/vy_rrc_fifo.sv
 rrc/vy_rrc.sv
 sched/vy_sched.sv
 sched/vy_sched_commit.sv

@@ -1,35 +1,37 @@
-// Job contexts, read requests and responses. Each of the 32 tags follows a job
-// from creation through its reads and decodes until its packet has left, and all
-// events that touch a job in one cycle are applied to it in a fixed order. Read
-// requests and status-only completions wait in per-tag pending bits and are
-// handed out lowest tag first through registered valid/ready outputs.
+// Job contexts, read requests and responses. Each tag follows a job from creation
+// through its reads and decodes until its packet has left, and all events that touch
+// a job in one cycle are applied to it in a fixed order. Read requests and
+// status-only completions leave through FIFOs of tags in the order they were queued,
+// and a request is queued only once it can be sent.
 module vy_rrc
   import vy_pkg::*;
-(
+#(
+  parameter int unsigned Tags = NumTags
+) (
   input logic clk_i,
   input logic rst_ni,
   input cfg_t cfg_i,
 
-  input  ingest_ev_t                          ingest_ev_i,
-  input  logic                                conv_release_i,
-  input  logic       [   TagW-1:0]            conv_release_tag_i,
-  input  logic                                in_stall_i,
-  input  logic                                in_busy_i,
-  input  logic       [   TagW-1:0]            in_tag_i,
-  output logic                                timeout_o,
-  output logic       [   TagW-1:0]            timeout_tag_o,
-  output logic       [NumTags-1:0]            job_live_o,
-  output logic       [NumTags-1:0]            job_expect_o,
-  output logic       [NumTags-1:0][StepW-1:0] job_step_o,
-  output logic       [NumTags-1:0]            job_abort_o,
+  input  ingest_ev_t                       ingest_ev_i,
+  input  logic                             conv_release_i,
+  input  logic       [TagW-1:0]            conv_release_tag_i,
+  input  logic                             in_stall_i,
+  input  logic                             in_busy_i,
+  input  logic       [TagW-1:0]            in_tag_i,
+  output logic                             timeout_o,
+  output logic       [TagW-1:0]            timeout_tag_o,
+  output logic       [Tags-1:0]            job_live_o,
+  output logic       [Tags-1:0]            job_expect_o,
+  output logic       [Tags-1:0][StepW-1:0] job_step_o,
+  output logic       [Tags-1:0]            job_abort_o,
 
-  input  logic                   dec_start_i,
-  input  logic     [   TagW-1:0] dec_start_tag_i,
-  input  logic                   dec_end_valid_i,
-  input  dec_end_t               dec_end_i,
-  input  logic                   wait_release_i,
-  input  logic     [   TagW-1:0] wait_release_tag_i,
-  output logic     [NumTags-1:0] abort_mark_o,
+  input  logic                dec_start_i,
+  input  logic     [TagW-1:0] dec_start_tag_i,
+  input  logic                dec_end_valid_i,
+  input  dec_end_t            dec_end_i,
+  input  logic                wait_release_i,
+  input  logic     [TagW-1:0] wait_release_tag_i,
+  output logic     [Tags-1:0] abort_mark_o,
 
   input logic            abort_valid_i,
   input logic            abort_all_i,
@@ -72,57 +74,64 @@ module vy_rrc
   } job_state_e;
 
   // Job contexts
-  job_state_e   [NumTags-1:0]             state_q;
-  job_state_e   [NumTags-1:0]             state_d;
-  logic         [NumTags-1:0][ StepW-1:0] step_q;
-  logic         [NumTags-1:0][ StepW-1:0] step_d;
-  logic         [NumTags-1:0][ StepW-1:0] last_q;
-  logic         [NumTags-1:0][ StepW-1:0] last_d;
-  logic         [NumTags-1:0][ ProfW-1:0] prof_q;
-  logic         [NumTags-1:0][ ProfW-1:0] prof_d;
-  logic         [NumTags-1:0]             mark_q;
-  logic         [NumTags-1:0]             mark_d;
-  outcome_e     [NumTags-1:0]             outcome_q;
-  outcome_e     [NumTags-1:0]             outcome_d;
-  logic         [NumTags-1:0]             so_pend_q;
-  logic         [NumTags-1:0]             so_pend_d;
-  logic         [NumTags-1:0]             req_pend_q;
-  logic         [NumTags-1:0]             req_pend_d;
-  logic         [NumTags-1:0]             sent_q;
-  logic         [NumTags-1:0]             sent_d;
-  logic         [NumTags-1:0][TimerW-1:0] read_timer_q;
-  logic         [NumTags-1:0][TimerW-1:0] read_timer_d;
-  logic         [NumTags-1:0][TimerW-1:0] wait_timer_q;
-  logic         [NumTags-1:0][TimerW-1:0] wait_timer_d;
+  job_state_e   [ Tags-1:0]             state_q;
+  job_state_e   [ Tags-1:0]             state_d;
+  logic         [ Tags-1:0][ StepW-1:0] step_q;
+  logic         [ Tags-1:0][ StepW-1:0] step_d;
+  logic         [ Tags-1:0][ StepW-1:0] last_q;
+  logic         [ Tags-1:0][ StepW-1:0] last_d;
+  logic         [ Tags-1:0][ ProfW-1:0] prof_q;
+  logic         [ Tags-1:0][ ProfW-1:0] prof_d;
+  logic         [ Tags-1:0]             mark_q;
+  logic         [ Tags-1:0]             mark_d;
+  outcome_e     [ Tags-1:0]             outcome_q;
+  outcome_e     [ Tags-1:0]             outcome_d;
+  logic         [ Tags-1:0]             req_pend_q;
+  logic         [ Tags-1:0]             req_pend_d;
+  logic         [ Tags-1:0]             sent_q;
+  logic         [ Tags-1:0]             sent_d;
+  logic         [ Tags-1:0][TimerW-1:0] read_timer_q;
+  logic         [ Tags-1:0][TimerW-1:0] read_timer_d;
+  logic         [ Tags-1:0][TimerW-1:0] wait_timer_q;
+  logic         [ Tags-1:0][TimerW-1:0] wait_timer_d;
 
   // Outstanding requests, kept past the end of their job
-  logic         [NumTags-1:0]             out_q;
-  logic         [NumTags-1:0]             out_d;
-  logic         [NumTags-1:0][EpochW-1:0] out_epoch_q;
-  logic         [NumTags-1:0][EpochW-1:0] out_epoch_d;
-  logic         [NumTags-1:0]             out_cur_q;
-  logic         [NumTags-1:0]             out_cur_d;
-  logic         [NumTags-1:0]             out_done_q;
-  logic         [NumTags-1:0]             out_done_d;
+  logic         [ Tags-1:0]             out_q;
+  logic         [ Tags-1:0]             out_d;
+  logic         [ Tags-1:0][EpochW-1:0] out_epoch_q;
+  logic         [ Tags-1:0][EpochW-1:0] out_epoch_d;
+  logic         [ Tags-1:0]             out_cur_q;
+  logic         [ Tags-1:0]             out_cur_d;
+  logic         [ Tags-1:0]             out_done_q;
+  logic         [ Tags-1:0]             out_done_d;
+
+  // Queues: a tag is written into its FIFO the cycle after it is queued, and a
+  // request stays live until it is presented or its job ends
+  logic         [ Tags-1:0]             req_live_q;
+  logic         [ Tags-1:0]             req_live_d;
+  logic         [ Tags-1:0]             req_join_q;
+  logic         [ Tags-1:0]             req_join_d;
+  logic         [ Tags-1:0]             so_join_q;
+  logic         [ Tags-1:0]             so_join_d;
 
   // Output registers
-  logic                                   req_valid_q;
-  logic                                   req_valid_d;
-  rd_req_t                                req_q;
-  rd_req_t                                req_d;
-  logic                                   req_cur_q;
-  logic                                   req_cur_d;
-  logic                                   so_valid_q;
-  logic                                   so_valid_d;
-  status_only_t                           so_q;
-  status_only_t                           so_d;
-  logic         [  LiveW-1:0]             live_q;
-  logic         [  LiveW-1:0]             live_d;
+  logic                                 req_valid_q;
+  logic                                 req_valid_d;
+  rd_req_t                              req_q;
+  rd_req_t                              req_d;
+  logic                                 req_cur_q;
+  logic                                 req_cur_d;
+  logic                                 so_valid_q;
+  logic                                 so_valid_d;
+  status_only_t                         so_q;
+  status_only_t                         so_d;
+  logic         [LiveW-1:0]             live_q;
+  logic         [LiveW-1:0]             live_d;
 
   // Response classification
-  logic                                   rsp_match;
-  logic                                   rsp_close;
-  logic                                   rsp_err;
+  logic                                 rsp_match;
+  logic                                 rsp_close;
+  logic                                 rsp_err;
 
   assign rd_rsp_ready_o = rst_ni;
   assign rsp_match = out_q[rd_rsp_i.tag] && (rd_rsp_i.epoch == out_epoch_q[rd_rsp_i.tag]);
@@ -130,12 +139,12 @@ module vy_rrc
   assign rsp_err = rsp_close && rd_rsp_i.error;
 
   // Timer expiry, one job per cycle and none while an error response needs the abandon port
-  logic [NumTags-1:0] expired;
-  logic               expire_valid;
-  logic [   TagW-1:0] expire_tag;
+  logic [Tags-1:0] expired;
+  logic            expire_valid;
+  logic [TagW-1:0] expire_tag;
 
   always_comb begin
-    for (int t = 0; t < NumTags; t++) begin
+    for (int t = 0; t < Tags; t++) begin
       expired[t] = ((state_q[t] == JobWait) || (state_q[t] == JobLoad)) &&
           (((cfg_i.wait_limit != '0) && (wait_timer_q[t] >= cfg_i.wait_limit)) ||
            ((step_q[t] != '0) && (cfg_i.read_timeout != '0) &&
@@ -143,7 +152,7 @@ module vy_rrc
     end
     expire_valid = 1'b0;
     expire_tag   = '0;
-    for (int t = NumTags - 1; t >= 0; t--) begin
+    for (int t = Tags - 1; t >= 0; t--) begin
       if (expired[t]) begin
         expire_valid = 1'b1;
         expire_tag   = TagW'(t);
@@ -154,30 +163,47 @@ module vy_rrc
     end
   end
 
-  // Next request and next status-only completion, lowest tag first
-  logic            req_load;
+  // Request and status-only FIFOs. A cancelled request is dropped at the head
+  // without being presented, and that takes the cycle.
+  logic            req_fifo_valid;
   logic [TagW-1:0] req_tag;
-  logic            so_load;
+  logic [Tags-1:0] req_in_q;
+  logic            req_drop;
+  logic            req_load;
+  logic            req_pop;
+  logic            so_fifo_valid;
   logic [TagW-1:0] so_tag;
+  logic [Tags-1:0] so_in_q;
+  logic            so_load;
 
-  always_comb begin
-    req_load = 1'b0;
-    req_tag  = '0;
-    so_load  = 1'b0;
-    so_tag   = '0;
-    for (int t = NumTags - 1; t >= 0; t--) begin
-      if (req_pend_q[t] && !out_q[t] && !(req_valid_q && (req_q.tag == TagW'(t)))) begin
-        req_load = 1'b1;
-        req_tag  = TagW'(t);
-      end
-      if (so_pend_q[t]) begin
-        so_load = 1'b1;
-        so_tag  = TagW'(t);
-      end
-    end
-    req_load = req_load && (!req_valid_q || rd_req_ready_i);
-    so_load  = so_load && (!so_valid_q || so_ready_i);
-  end
+  assign req_drop = req_fifo_valid && !req_live_q[req_tag];
+  assign req_load = req_fifo_valid && req_live_q[req_tag] && (!req_valid_q || rd_req_ready_i);
+  assign req_pop  = req_drop || req_load;
+  assign so_load  = so_fifo_valid && (!so_valid_q || so_ready_i);
+
+  vy_rrc_fifo #(
+    .Tags(Tags)
+  ) u_req_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (req_join_q),
+    .pop_i       (req_pop),
+    .head_valid_o(req_fifo_valid),
+    .head_o      (req_tag),
+    .held_o      (req_in_q)
+  );
+
+  vy_rrc_fifo #(
+    .Tags(Tags)
+  ) u_so_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (so_join_q),
+    .pop_i       (so_load),
+    .head_valid_o(so_fifo_valid),
+    .head_o      (so_tag),
+    .held_o      (so_in_q)
+  );
 
   // Job events in order: creation, input side, holders, abort, end decision,
   // response, timer, request handshake, packet done
@@ -191,8 +217,9 @@ module vy_rrc
     prof_d             = prof_q;
     mark_d             = mark_q;
     outcome_d          = outcome_q;
-    so_pend_d          = so_pend_q;
     req_pend_d         = req_pend_q;
+    req_live_d         = req_live_q;
+    so_join_d          = '0;
     sent_d             = sent_q;
     read_timer_d       = read_timer_q;
     wait_timer_d       = wait_timer_q;
@@ -210,7 +237,7 @@ module vy_rrc
     job_release_o      = 1'b0;
     job_release_prof_o = '0;
 
-    for (int t = 0; t < NumTags; t++) begin
+    for (int t = 0; t < Tags; t++) begin
       logic       ended;
       outcome_e   end_outcome;
       logic       restart;
@@ -325,8 +352,9 @@ module vy_rrc
       if (ended) begin
         st            = JobEnd;
         outcome_d[t]  = end_outcome;
-        so_pend_d[t]  = 1'b1;
+        so_join_d[t]  = 1'b1;
         req_pend_d[t] = 1'b0;
+        req_live_d[t] = 1'b0;
         sent_d[t]     = 1'b0;
         out_cur_d[t]  = 1'b0;
         if (req_valid_q && (req_q.tag == TagW'(t))) begin
@@ -348,9 +376,7 @@ module vy_rrc
       end
       if (req_load && (req_tag == TagW'(t))) begin
         req_pend_d[t] = 1'b0;
-      end
-      if (so_load && (so_tag == TagW'(t))) begin
-        so_pend_d[t] = 1'b0;
+        req_live_d[t] = 1'b0;
       end
 
       // Packet left, the tag is free again
@@ -381,6 +407,17 @@ module vy_rrc
       req_cur_d = (state_d[req_tag] == JobWait);
     end
     live_d = live_q + LiveW'(ingest_ev_i.create) - LiveW'(job_release_o);
+
+    // A request joins the queue once nothing of its tag is outstanding, waits at the
+    // port or sits cancelled in the FIFO
+    for (int t = 0; t < Tags; t++) begin
+      req_join_d[t] = req_pend_d[t] && !req_live_d[t] && !out_d[t] &&
+          !(req_valid_q && (req_q.tag == TagW'(t))) &&
+          !(req_in_q[t] && !(req_pop && (req_tag == TagW'(t)))) && !req_join_q[t];
+      if (req_join_d[t]) begin
+        req_live_d[t] = 1'b1;
+      end
+    end
   end
 
   // Output registers
@@ -421,10 +458,12 @@ module vy_rrc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= {NumTags{JobFree}};
+      state_q     <= {Tags{JobFree}};
       mark_q      <= '0;
-      so_pend_q   <= '0;
       req_pend_q  <= '0;
+      req_live_q  <= '0;
+      req_join_q  <= '0;
+      so_join_q   <= '0;
       sent_q      <= '0;
       out_q       <= '0;
       out_cur_q   <= '0;
@@ -436,8 +475,10 @@ module vy_rrc
     end else begin
       state_q     <= state_d;
       mark_q      <= mark_d;
-      so_pend_q   <= so_pend_d;
       req_pend_q  <= req_pend_d;
+      req_live_q  <= req_live_d;
+      req_join_q  <= req_join_d;
+      so_join_q   <= so_join_d;
       sent_q      <= sent_d;
       out_q       <= out_d;
       out_cur_q   <= out_cur_d;
@@ -464,7 +505,7 @@ module vy_rrc
 
   // Outputs
   always_comb begin
-    for (int t = 0; t < NumTags; t++) begin
+    for (int t = 0; t < Tags; t++) begin
       job_live_o[t]   = (state_q[t] != JobFree);
       job_expect_o[t] = (state_q[t] == JobWait) && sent_q[t];
     end
@@ -517,9 +558,228 @@ module vy_rrc
   `VY_ASSERT(a_conv_release_held,
              conv_release_i |-> conv_release_state == JobLoad || conv_release_state == JobHeld)
   `VY_ASSERT(a_wait_release_held, wait_release_i |-> state_q[wait_release_tag_i] == JobHeld)
-  `VY_ASSERT(a_retry_below_last,
-             dec_end_valid_i && !dec_end_i.emit && !dec_end_i.aborted
-             |-> step_q[dec_end_i.tag] < last_q[dec_end_i.tag])
+  `VY_ASSERT(
+      a_retry_below_last,
+      dec_end_valid_i && !dec_end_i.emit && !dec_end_i.aborted |-> step_q[dec_end_i.tag] < last_q[dec_end_i.tag])
   `VY_ASSERT(a_req_step, rd_req_valid_o |-> rd_req_o.step != '0)
+
+  // Queues
+  `VY_PROVE(a_req_pop_ready, !(req_fifo_valid && rd_req_ready_i) || req_pop)
+  `VY_PROVE(a_req_join_apart, (req_join_q & req_in_q) == '0)
+  `VY_PROVE(a_req_port_tag, !req_valid_q || ((32'(req_q.tag) < Tags) && !out_q[req_q.tag]))
+  `VY_PROVE(
+      a_req_port_cur,
+      !(req_valid_q && req_cur_q) || ((state_q[req_q.tag] == JobWait) && !req_pend_q[req_q.tag] && !sent_q[req_q.tag] && (req_q.step == step_q[req_q.tag])))
+  `VY_PROVE(a_so_port_tag, !so_valid_q || (32'(so_q.tag) < Tags))
+  `VY_PROVE(a_so_join_apart, (so_join_q & so_in_q) == '0)
+
+`ifndef SYNTHESIS
+  // Request queue state of every tag
+  logic [Tags-1:0] req_waiting;
+  logic [Tags-1:0] req_queue_ok;
+
+  always_comb begin
+    for (int t = 0; t < Tags; t++) begin
+      req_waiting[t] = req_pend_q[t] && !out_q[t] && !(req_valid_q && (req_q.tag == TagW'(t)));
+      req_queue_ok[t] = (!req_live_q[t] || (req_waiting[t] && (req_join_q[t] != req_in_q[t]))) &&
+          (!req_pend_q[t] || ((state_q[t] == JobWait) && !sent_q[t])) &&
+          (!req_waiting[t] || req_in_q[t] || req_live_q[t]) &&
+          (!req_join_q[t] || req_live_q[t] || !req_pend_q[t]);
+    end
+  end
+
+  // A live request can be sent, a request that can be sent is queued unless a
+  // cancelled one of its tag is still in the FIFO
+  `VY_PROVE(a_req_queue, req_queue_ok == '1)
+
+  // Outstanding requests as seen at the ports
+  logic [Tags-1:0]             port_out_q;
+  logic [Tags-1:0][EpochW-1:0] port_epoch_q;
+  logic [Tags-1:0]             port_out_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_out_q <= '0;
+    end else begin
+      if (rd_rsp_valid_i && port_out_q[rd_rsp_i.tag] &&
+          (rd_rsp_i.epoch == port_epoch_q[rd_rsp_i.tag])) begin
+        port_out_q[rd_rsp_i.tag] <= 1'b0;
+      end
+      if (rd_req_valid_o && rd_req_ready_i) begin
+        port_out_q[rd_req_o.tag] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_req_valid_o && rd_req_ready_i) begin
+      port_epoch_q[rd_req_o.tag] <= rd_req_o.epoch;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Tags; t++) begin
+      port_out_ok[t] = (port_out_q[t] == out_q[t]) &&
+          (!port_out_q[t] || (port_epoch_q[t] == out_epoch_q[t]));
+    end
+  end
+
+  // At most one outstanding request per tag
+  `VY_PROVE(a_one_outstanding, !rd_req_valid_o || !port_out_q[rd_req_o.tag])
+  `VY_PROVE(a_out_ports, port_out_ok == '1)
+
+  // Progress: with the request port ready, a queued request is presented within
+  // Tags + 2 cycles, one in the join register, at most Tags in the FIFO, one to load
+  localparam int unsigned WaitW = ((Tags > 1) ? $clog2(Tags) : 1) + 2;
+
+  logic [Tags-1:0][WaitW-1:0] req_wait_q;
+  logic [Tags-1:0]            req_wait_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_wait_q <= '0;
+    end else begin
+      for (int t = 0; t < Tags; t++) begin
+        req_wait_q[t] <= (req_live_q[t] && rd_req_ready_i) ? req_wait_q[t] + 1'b1 : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Tags; t++) begin
+      req_wait_ok[t] = !req_live_q[t] ||
+          (req_join_q[t] && (req_wait_q[t] == '0)) ||
+          (req_in_q[t] && (32'(req_wait_q[t]) + 32'(u_req_fifo.position[t]) <= Tags));
+    end
+  end
+
+  `VY_PROVE(a_req_progress, req_wait_ok == '1)
+
+  // Job lifecycle as seen at the ports: a tag is live from its creation until its
+  // status beat is accepted, and its job ends exactly once in between, either with a
+  // decode packet or with one status-only completion
+  typedef enum logic [2:0] {
+    HolderNone,
+    HolderInput,
+    HolderReady,
+    HolderCore,
+    HolderOutput
+  } holder_e;
+
+  logic    [Tags-1:0] port_live_q;
+  logic    [Tags-1:0] port_emit_q;
+  logic    [Tags-1:0] port_status_q;
+  logic    [Tags-1:0] port_so_q;
+  holder_e [Tags-1:0] holder_q;
+  holder_e [Tags-1:0] holder_d;
+  holder_e [Tags-1:0] holder_input;
+  logic    [Tags-1:0] end_ok;
+  logic    [Tags-1:0] status_ok;
+  logic    [Tags-1:0] holder_ok;
+
+  // Holder of the data of every job, from the events at the ports
+  always_comb begin
+    holder_d = holder_q;
+    for (int t = 0; t < Tags; t++) begin
+      if (ingest_ev_i.tag == TagW'(t)) begin
+        if (ingest_ev_i.create) begin
+          holder_d[t] = (ingest_ev_i.bad_profile || ingest_ev_i.input_error) ? HolderNone :
+              HolderInput;
+        end else if (ingest_ev_i.input_error) begin
+          holder_d[t] = HolderNone;
+        end else begin
+          if (ingest_ev_i.read_start) begin
+            holder_d[t] = HolderInput;
+          end
+          if (ingest_ev_i.read_done) begin
+            holder_d[t] = HolderReady;
+          end
+        end
+      end
+      holder_input[t] = holder_d[t];
+      if ((conv_release_i && (conv_release_tag_i == TagW'(t))) ||
+          (wait_release_i && (wait_release_tag_i == TagW'(t))) ||
+          (timeout_o && (timeout_tag_o == TagW'(t)))) begin
+        holder_d[t] = HolderNone;
+      end
+      if (dec_start_i && (dec_start_tag_i == TagW'(t))) begin
+        holder_d[t] = HolderCore;
+      end
+      if (dec_end_valid_i && (dec_end_i.tag == TagW'(t))) begin
+        holder_d[t] = dec_end_i.emit ? HolderOutput : HolderNone;
+      end
+      if (pkt_done_i && (pkt_done_tag_i == TagW'(t))) begin
+        holder_d[t] = HolderNone;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_live_q   <= '0;
+      port_emit_q   <= '0;
+      port_status_q <= '0;
+      port_so_q     <= '0;
+      holder_q      <= {Tags{HolderNone}};
+    end else begin
+      holder_q <= holder_d;
+      for (int t = 0; t < Tags; t++) begin
+        if (ingest_ev_i.create && (ingest_ev_i.tag == TagW'(t))) begin
+          port_live_q[t] <= 1'b1;
+        end
+        if (so_join_d[t]) begin
+          port_status_q[t] <= 1'b1;
+        end
+        if (dec_end_valid_i && dec_end_i.emit && (dec_end_i.tag == TagW'(t))) begin
+          port_emit_q[t] <= 1'b1;
+        end
+        if (so_valid_o && so_ready_i && (so_o.tag == TagW'(t))) begin
+          port_so_q[t] <= 1'b1;
+        end
+        if (pkt_done_i && (pkt_done_tag_i == TagW'(t))) begin
+          port_live_q[t]   <= 1'b0;
+          port_emit_q[t]   <= 1'b0;
+          port_status_q[t] <= 1'b0;
+          port_so_q[t]     <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Tags; t++) begin
+      logic    creating;
+      logic    ended;
+      int      stages;
+      holder_e expected;
+
+      creating = ingest_ev_i.create && (ingest_ev_i.tag == TagW'(t));
+      ended = port_emit_q[t] || port_status_q[t];
+      stages   = int'(so_join_q[t]) + int'(so_in_q[t]) + int'(so_valid_q && (so_q.tag == TagW'(t))) +
+          int'(port_so_q[t]);
+      unique case (state_q[t])
+        JobLoad:   expected = HolderInput;
+        JobHeld:   expected = HolderReady;
+        JobDecode: expected = HolderCore;
+        JobEnd:    expected = port_emit_q[t] ? HolderOutput : HolderNone;
+        default:   expected = HolderNone;
+      endcase
+
+      end_ok[t] = ((state_q[t] == JobEnd) == ended) && !(port_emit_q[t] && port_status_q[t]) &&
+          (!so_join_d[t] || ((port_live_q[t] || creating) && !ended));
+      status_ok[t] = (stages == int'(port_status_q[t]));
+      holder_ok[t] = (holder_q[t] == expected) && (!so_join_d[t] || (holder_d[t] == HolderNone)) &&
+          (!(timeout_o && (timeout_tag_o == TagW'(t))) || (holder_input[t] == HolderInput));
+    end
+  end
+
+  // A tag is free exactly once its status beat has been accepted, a job ends once
+  // and has one status-only completion or one decode packet, and its data has one
+  // holder until then. A job never ends with its data still held.
+  `VY_PROVE(a_tag_free, job_live_o == port_live_q)
+  `VY_PROVE(a_end_once, end_ok == '1)
+  `VY_PROVE(a_status_once, status_ok == '1)
+  `VY_PROVE(a_one_holder, holder_ok == '1)
+`endif
 
 endmodule

@@ -1,0 +1,220 @@
+// FIFO of job tags in the order they were queued. Any set of tags can be pushed in
+// one cycle, and they are written lowest tag first. Each tag is held at most once,
+// so the FIFO is exactly as deep as there are tags.
+module vy_rrc_fifo
+  import vy_pkg::*;
+#(
+  parameter  int unsigned Tags  = NumTags,
+  localparam int unsigned PtrW  = (Tags > 1) ? $clog2(Tags) : 1,
+  localparam int unsigned FillW = PtrW + 1
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic [Tags-1:0] push_i,
+  input logic            pop_i,
+
+  output logic            head_valid_o,
+  output logic [TagW-1:0] head_o,
+  output logic [Tags-1:0] held_o
+);
+
+  `include "vy_assert.svh"
+
+  logic [ Tags-1:0][ TagW-1:0] slot_q;
+  logic [ PtrW-1:0]            head_q;
+  logic [ PtrW-1:0]            head_d;
+  logic [ PtrW-1:0]            tail_q;
+  logic [ PtrW-1:0]            tail_d;
+  logic [FillW-1:0]            fill_q;
+  logic [FillW-1:0]            fill_d;
+  logic [ Tags-1:0]            held_q;
+  logic [ Tags-1:0]            held_d;
+
+  // Rank of each pushed tag among this cycle's pushes
+  logic [ Tags-1:0][FillW-1:0] rank;
+  logic [FillW-1:0]            pushes;
+
+  always_comb begin
+    for (int t = 0; t < Tags; t++) begin
+      rank[t] = FillW'($countones(push_i & ((Tags'(1) << t) - Tags'(1))));
+    end
+    pushes = FillW'($countones(push_i));
+  end
+
+  // Slot writes, each slot takes the pushed tag whose rank is its distance from the tail
+  logic [Tags-1:0]           write;
+  logic [Tags-1:0][TagW-1:0] write_tag;
+
+  always_comb begin
+    for (int s = 0; s < Tags; s++) begin
+      logic [PtrW-1:0] offset;
+      offset       = PtrW'(s) - tail_q;
+      write[s]     = 1'b0;
+      write_tag[s] = '0;
+      for (int t = 0; t < Tags; t++) begin
+        if (push_i[t] && (rank[t] == FillW'(offset))) begin
+          write[s]     = 1'b1;
+          write_tag[s] = TagW'(t);
+        end
+      end
+    end
+  end
+
+  assign head_valid_o = (fill_q != '0);
+  assign head_o       = slot_q[head_q];
+  assign held_o       = held_q;
+
+  always_comb begin
+    head_d = head_q;
+    held_d = held_q | push_i;
+    if (pop_i) begin
+      head_d = head_q + 1'b1;
+      held_d[head_o] = 1'b0;
+    end
+    tail_d = tail_q + PtrW'(pushes);
+    fill_d = fill_q + pushes - FillW'(pop_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      fill_q <= '0;
+      held_q <= '0;
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+      fill_q <= fill_d;
+      held_q <= held_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < Tags; s++) begin
+      if (write[s]) begin
+        slot_q[s] <= write_tag[s];
+      end
+    end
+  end
+
+  // Occupancy
+  `VY_ASSERT_INIT(a_tags_pow2, (Tags & (Tags - 1)) == 0 && Tags <= (1 << TagW))
+  `VY_PROVE(a_fill_max, 32'(fill_q) <= Tags)
+  `VY_PROVE(a_no_overflow, 32'(fill_q) + 32'(pushes) - 32'(pop_i) <= Tags)
+  `VY_PROVE(a_no_underflow, !(pop_i && (fill_q == '0)))
+  `VY_PROVE(a_push_once, (push_i & held_q) == '0)
+  `VY_PROVE(a_held_fill, 32'($countones(held_q)) == 32'(fill_q))
+  `VY_PROVE(a_tail, tail_q == head_q + PtrW'(fill_q))
+
+`ifndef SYNTHESIS
+  // Position of every held tag, counted from the head
+  logic [Tags-1:0]           slot_used;
+  logic [Tags-1:0][PtrW-1:0] position;
+  logic [Tags-1:0]           position_ok;
+
+  always_comb begin
+    position    = '0;
+    position_ok = '1;
+    for (int s = 0; s < Tags; s++) begin
+      logic [PtrW-1:0] offset;
+      offset       = PtrW'(s) - head_q;
+      slot_used[s] = (FillW'(offset) < fill_q);
+    end
+    for (int s = 0; s < Tags; s++) begin
+      if (slot_used[s]) begin
+        position[slot_q[s]] = PtrW'(s) - head_q;
+        if (!held_q[slot_q[s]] || 32'(slot_q[s]) >= Tags) begin
+          position_ok[s] = 1'b0;
+        end
+        for (int u = 0; u < Tags; u++) begin
+          if (u != s && slot_used[u] && slot_q[u] == slot_q[s]) begin
+            position_ok[s] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Age order: older_q[a][b] is set while a and b are held and a was pushed first
+  logic [Tags-1:0][Tags-1:0] older_q;
+  logic [Tags-1:0][Tags-1:0] older_d;
+  logic [Tags-1:0]           older_ok;
+
+  always_comb begin
+    older_d = older_q;
+    if (pop_i) begin
+      for (int t = 0; t < Tags; t++) begin
+        older_d[head_o][t] = 1'b0;
+        older_d[t][head_o] = 1'b0;
+      end
+    end
+    for (int b = 0; b < Tags; b++) begin
+      if (push_i[b]) begin
+        for (int a = 0; a < Tags; a++) begin
+          older_d[b][a] = 1'b0;
+          older_d[a][b] = held_d[a] && !push_i[a];
+        end
+      end
+    end
+    for (int a = 0; a < Tags; a++) begin
+      for (int b = a + 1; b < Tags; b++) begin
+        if (push_i[a] && push_i[b]) begin
+          older_d[a][b] = 1'b1;
+        end
+      end
+    end
+    for (int a = 0; a < Tags; a++) begin
+      older_ok[a] = 1'b1;
+      for (int b = 0; b < Tags; b++) begin
+        if (held_q[a] && held_q[b] && (a != b) &&
+            (older_q[a][b] != (position[a] < position[b]))) begin
+          older_ok[a] = 1'b0;
+        end
+        if ((!(held_q[a] && held_q[b]) || (a == b)) && older_q[a][b]) begin
+          older_ok[a] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      older_q <= older_d;
+    end
+  end
+
+  // Progress: count the pops each held tag has seen without a break
+  logic [Tags-1:0][FillW-1:0] popped_q;
+  logic [Tags-1:0]            popped_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popped_q <= '0;
+    end else begin
+      for (int t = 0; t < Tags; t++) begin
+        if (held_d[t] && held_q[t] && pop_i) begin
+          popped_q[t] <= popped_q[t] + 1'b1;
+        end else begin
+          popped_q[t] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Tags; t++) begin
+      popped_ok[t] = !held_q[t] || (32'(popped_q[t]) + 32'(position[t]) <= Tags - 1);
+    end
+  end
+
+  // The head is the oldest held tag, and a tag leaves after at most Tags - 1 pops
+  `VY_PROVE(a_slots_held, position_ok == '1)
+  `VY_PROVE(a_older_position, older_ok == '1)
+  `VY_PROVE(a_pop_oldest, !pop_i || (older_q[head_o] == (held_q & ~(Tags'(1) << head_o))))
+  `VY_PROVE(a_pop_bound, popped_ok == '1)
+`endif
+
+endmodule
