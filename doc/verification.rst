@@ -85,6 +85,41 @@ a response, two events on one counter in one cycle, and a job creation in the sa
 cycle as a write to its profile. ``all_tags`` does not hold all 32 jobs live at once,
 because the channel model serves a requested read within a few cycles.
 
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*/*.sby`` with SymbiYosys. A proof reads the
+RTL through ``read_slang`` with ``-DFORMAL``, so every ``VY_PROVE`` line becomes an
+immediate assertion for the solver, and the same line is a concurrent assertion in
+every Verilator run of the testbenches. Each proof has a small harness that
+instantiates the unit at a reduced size and holds its neighbours to their contract.
+Properties that need a history keep it in a shadow register or counter next to the
+assertion. An undecided or timed-out proof counts as a failure.
+
+========  ========  =====================  ==============================================
+unit      size      run                    properties
+========  ========  =====================  ==============================================
+vy_rrc    4 tags    k-induction, depth 12  at most one outstanding request per tag,
+                    (full proof), and      requests and status-only completions leave
+                    cover to depth 30      in the order they were queued, a request
+                                           queued as soon as it can be sent, one end and
+                                           one status-only completion or decode packet
+                                           per job, a tag free only once its status
+                                           beat is accepted, one holder of a job's data,
+                                           a queued request presented within 6 cycles
+                                           (tags + 2) while the request port is ready
+========  ========  =====================  ==============================================
+
+The ``vy_rrc`` harness lets the neighbours act only on jobs in the state their
+events need, as ``vy_rrc`` asserts in simulation: a page starts a read only of a free
+tag or of a sent request, the data moves from the input to the ready queue, the core
+and the output buffer one holder at a time, and a packet leaves only once the output
+holds it. Its cover run reaches two requests queued in one cycle, three requests
+queued behind a presented one (the most that four tags allow), a full status-only
+FIFO, every job ending in one cycle, a tag reused while its old request is still
+outstanding, and a cancelled request dropped at the head while its tag already
+waits with a new one.
+
 Invariants
 ----------
 

@@ -1,0 +1,26 @@
+# Job queue of vy_rrc at four tags: a full proof by k-induction and a cover run.
+# Paths are relative to the repository root, where sby is started.
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 12
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+# read_slang defines SYNTHESIS by default, which would drop the checks
+read_slang -DFORMAL -U SYNTHESIS -I . vy_pkg.sv vy_rrc_fifo.sv vy_rrc.sv vy_rrc_formal.sv --top vy_rrc_formal
+prep -top vy_rrc_formal
+
+[files]
+rtl/pkg/vy_pkg.sv
+rtl/common/vy_assert.svh
+rtl/rrc/vy_rrc_fifo.sv
+rtl/rrc/vy_rrc.sv
+dv/formal/rrc/vy_rrc_formal.sv
