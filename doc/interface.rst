@@ -153,9 +153,9 @@ When a job ends while its request is queued (abort, timeout or any other end), t
 request is cancelled and never presented. It keeps its place until it reaches the
 head of the queue, where it is dropped in one cycle, and only then can a new job on
 the same tag queue a request. A request that is already presented is not withdrawn,
-and neither is one that moves to the port in the cycle its job ends. Such a request
-is sent, stays outstanding until its response, and the pages of its read are
-dropped and counted. Reset clears the queue.
+and neither is one whose job ends in the cycle before it is presented. Such a
+request is sent, stays outstanding until its response, and the pages of its read
+are dropped and counted. Reset clears the queue.
 
 While ``rd_req_ready_i`` is high, a request is presented at most 34 cycles after the
 cycle in which it was queued (the number of tags plus two).
@@ -307,7 +307,7 @@ status-only and decode packet ready together             decode packet first
 two read requests queued in the same cycle               lower tag presented first
 two jobs with status-only packets ending in the same     lower tag first
 cycle
-end of a job and the move of its request to the port     request sent, pages of its
-in the same cycle                                        read dropped
+end of a job in the cycle before its request is          request sent, pages of its
+presented                                                read dropped
 two events on one counter                                both counted
 =======================================================  ===========================

@@ -107,7 +107,8 @@ vy_rrc    4 tags    k-induction, depth 12  at most one outstanding request per t
                                            per job, a tag free only once its status
                                            beat is accepted, one holder of a job's data,
                                            a queued request presented within 6 cycles
-                                           (tags + 2) while the request port is ready
+                                           (tags + 2) while the request port is ready,
+                                           both outputs held until accepted
 ========  ========  =====================  ==============================================
 
 The ``vy_rrc`` harness lets the neighbours act only on jobs in the state their

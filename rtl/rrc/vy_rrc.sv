@@ -574,6 +574,30 @@ module vy_rrc
   `VY_PROVE(a_so_join_apart, (so_join_q & so_in_q) == '0)
 
 `ifndef SYNTHESIS
+  // Both outputs hold their payload until it is accepted
+  logic         req_hold_q;
+  rd_req_t      req_held_q;
+  logic         so_hold_q;
+  status_only_t so_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_hold_q <= 1'b0;
+      so_hold_q  <= 1'b0;
+    end else begin
+      req_hold_q <= rd_req_valid_o && !rd_req_ready_i;
+      so_hold_q  <= so_valid_o && !so_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    req_held_q <= rd_req_o;
+    so_held_q  <= so_o;
+  end
+
+  `VY_PROVE(a_req_held, !req_hold_q || (rd_req_valid_o && (rd_req_o == req_held_q)))
+  `VY_PROVE(a_so_held, !so_hold_q || (so_valid_o && (so_o == so_held_q)))
+
   // Request queue state of every tag
   logic [Tags-1:0] req_waiting;
   logic [Tags-1:0] req_queue_ok;
