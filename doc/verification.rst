@@ -116,10 +116,10 @@ events need, as ``vy_rrc`` asserts in simulation: a page starts a read only of a
 tag or of a sent request, the data moves from the input to the ready queue, the core
 and the output buffer one holder at a time, and a packet leaves only once the output
 holds it. Its cover run reaches two requests queued in one cycle, three requests
-queued behind a presented one (the most that four tags allow), a full status-only
-FIFO, every job ending in one cycle, a tag reused while its old request is still
+in the request FIFO, a full status-only FIFO, every job ending in one cycle, a tag reused while its old request is still
 outstanding, and a cancelled request dropped at the head while its tag already
-waits with a new one.
+waits with a new one. Both tasks of ``dv/formal/rrc/vy_rrc.sby`` pass: the proof
+closes by induction in about a minute, and every cover is reached by step 19.
 
 Invariants
 ----------
