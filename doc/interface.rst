@@ -291,6 +291,42 @@ code  meaning
 6     a zero coefficient
 ====  ===================================================
 
+Event cycles
+~~~~~~~~~~~~
+
+The rules that compare events in one cycle, or before and after each other, count
+the cycles below. Y_i is the cycle in which the syndrome result of iteration i of a
+decode is taken, ``Y_i = s + T_head + i T_iter + T_tail - 2`` in the terms of
+``specification.rst``. The end decision of a decode is the Y_i at which it ends.
+
+=======================================  =============================================
+event                                    cycle
+=======================================  =============================================
+job creation                             the cycle in which the first beat of its
+                                         step-0 page is accepted
+read complete                            the cycle in which its last beat is accepted
+register write executed                  the cycle after the later of its AW and W
+                                         handshakes (a profile write is refused or
+                                         takes effect in this cycle)
+abort mark set                           the cycle after the ``ABORT`` write is executed
+read timer start                         the cycle after the end decision that queues
+                                         the request
+read timer expiry                        the first cycle in which the timer has counted
+                                         ``READ_TIMEOUT`` unfrozen cycles, which is
+                                         ``Y + READ_TIMEOUT + 1`` when nothing freezes it
+=======================================  =============================================
+
+For example, an ``ABORT`` whose later handshake falls at Y - 2 sets the mark at Y,
+in the same cycle as the end decision. A profile write whose later handshake falls
+one cycle before the first beat of a step-0 page naming that profile is executed in
+the cycle of the job creation, so the creation is taken first and the write gets
+SLVERR.
+
+At every Y_i of a decode whose job carries an abort mark, the decode stops. If Y_i is
+also the end decision that finishes the job (a zero syndrome, or the iteration limit
+at the job's last allowed step), the job ends with its own outcome and its full
+packet. Otherwise the job ends ABORTED with a status-only packet and no request.
+
 Simultaneous requests
 ~~~~~~~~~~~~~~~~~~~~~
 
