@@ -3,7 +3,7 @@
 // executed one cycle after its last handshake, so a read and a write accepted in
 // the same cycle execute together and the read returns the old value. Profile
 // entries sit in one RAM whose read port is shared with the commit engine, which
-// always wins the port.
+// always wins the port, and an entry write waits behind an entry read.
 module vy_regs
   import vy_pkg::*;
 (
@@ -250,6 +250,7 @@ module vy_regs
   logic         [      AxilDw-1:0]                         w_data_q;
   logic                                                    bvalid_q;
   logic         [             1:0]                         bresp_q;
+  logic                                                    wr_hold;
   logic                                                    wr_exec;
   logic         [             1:0]                         wr_resp;
 
@@ -319,8 +320,14 @@ module vy_regs
   assign s_axil_rdata_o = rdata_q;
   assign s_axil_rresp_o = rresp_q;
 
-  assign wr_exec = aw_pend_q && w_pend_q;
   assign rd_ram = ar_pend_q && (ar_sel_q == RegProfEntry) && !prof_rd_en_i;
+
+  // Hold a table write while a table read waits for the port. Only a read accepted
+  // no later than the write can be waiting here, and it must see the old entry. In
+  // the cycle the read goes out both run, and the RAM returns the old word.
+  assign wr_hold = ar_pend_q && (ar_sel_q == RegProfEntry) && prof_rd_en_i &&
+      (aw_sel_q == RegProfEntry);
+  assign wr_exec = aw_pend_q && w_pend_q && !wr_hold;
   assign rd_exec = ar_pend_q && (ar_sel_q != RegProfEntry);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
