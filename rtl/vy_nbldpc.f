@@ -4,6 +4,9 @@ pkg/vy_gf_pkg.sv
 common/vy_ram_1p.sv
 common/vy_ram_1r1w.sv
 common/vy_sel6of16.sv
+regs/vy_regs_pkg.sv
+regs/vy_regs_axil.sv
+regs/vy_regs_file.sv
 regs/vy_regs.sv
 ingest/vy_ingest.sv
 rrc/vy_rrc.sv
