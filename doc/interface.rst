@@ -245,9 +245,9 @@ Firmware writes ``PROF_ROWS``, the degrees and the entries of a profile, then wr
 profile p clears its valid bit. A write or commit to a profile that a live job
 references, or that is committing, gets SLVERR and changes nothing. A commit while
 another profile is committing gets SLVERR. A job references its profile from its
-creation until its status beat is accepted. When a job creation and a write to the
-same profile fall in the same cycle, the creation is taken first and the write gets
-SLVERR.
+creation until its status beat is accepted. The check is made when the write executes
+(see Access order below), and a job created in that cycle already references its
+profile, so the creation is taken first and the write gets SLVERR.
 
 The commit checks the profile and computes its stall pattern and T_iter. It takes at
 most 20,000 cycles. On success the profile becomes valid, ``PROF_TIMING`` is updated
@@ -265,6 +265,44 @@ code  meaning
 6     a zero coefficient
 ====  ===================================================
 
+Access order
+~~~~~~~~~~~~
+
+The slave holds one write and one read at a time, and answers every accepted write
+with exactly one B and every accepted read with exactly one R. A write is accepted in
+the cycle of its last handshake on AW and W (they can come in either order), and a
+read in the cycle of its AR handshake. AWREADY and WREADY stay low from the acceptance
+of a write until its B has been accepted, and ARREADY stays low from the acceptance of
+a read until its R has been accepted.
+
+An access executes in the cycle after its acceptance. BVALID is raised in the cycle
+after a write executes, and RVALID in the cycle after a read of a register executes
+or two cycles after a read of ``PROF_ENTRY`` executes. Reads of ``PROF_ENTRY`` share the
+table's read port with the commit engine, which has priority. Such a read waits while
+a commit walks its profile (up to 144 cycles in a row) and executes in the first cycle
+the port is free. A write to ``PROF_ENTRY`` accepted from the cycle of such a read's
+acceptance up to the cycle before the read executes is held, and executes in the same
+cycle as the read. Every other access executes in the cycle after its acceptance.
+
+A read returns the value at its acceptance. It sees every write accepted in an earlier
+cycle and answered OKAY, and no write accepted in the same or a later cycle, even when
+that write's B comes before the read's R. For two accesses to one address:
+
+=====================================  ==============================================
+accepted                               the read returns
+=====================================  ==============================================
+read, then write in a later cycle      the old value
+write, then read in a later cycle      the written value, or the old value if the
+                                       write got SLVERR or DECERR
+read and write in the same cycle       the old value
+=====================================  ==============================================
+
+For example, firmware reads ``PROF_ENTRY(1, 0, 0)`` while profile 0 commits and writes
+the same entry in the next cycle. The read waits for the table port and the write
+waits behind it. When the commit leaves the port free, both execute in the same
+cycle, the write's B follows one cycle later, and the read's R one cycle after the B,
+with the entry as it was before the write.
+
 Simultaneous requests
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -273,10 +311,12 @@ requests                                                 outcome
 =======================================================  ===========================
 AXI4-Lite read and write to the same register in the     the read returns the old
 same cycle                                               value
-write to a profile and a job creation naming it          creation first, SLVERR
+write to a profile and a job creation naming it in       creation first, SLVERR
+the write's execution cycle
 abort and the decode's end decision in the same cycle    end decision first when it
                                                          finishes the job
 read timer expiry and the read's response                response first
 status-only and decode packet ready together             decode packet first
-two events on one counter                                both counted
+two events on one counter in the same cycle (timer       both counted, timer expiries
+expiries of two jobs)                                    in consecutive cycles
 =======================================================  ===========================

@@ -127,3 +127,30 @@ Each job has one holder of its data at a time: ``vy_ingest`` while its read load
 converts, ``vy_sched`` while the page waits in the ready queue, the core during
 decode and ``vy_synd`` from the end decision. ``vy_rrc`` ends a job only when its
 holder has released its data, and reports the status-only outcomes to ``vy_synd``.
+
+Registers
+---------
+
+``vy_regs`` is two modules. ``vy_regs_axil`` is the AXI4-Lite slave and
+``vy_regs_file`` holds the configuration, interrupts, counters, profile shapes and the
+profile entry table. The register map and its address decode are in ``vy_regs_pkg``.
+The slave decodes an address when it accepts it and keeps the result as a
+``reg_req_t`` (register, profile, row and edge). In the cycle after the last handshake
+it presents the access to the file on ``wr_valid`` or ``rd_valid``. The file checks a
+write and answers with its response in the same cycle, and a register read is muxed
+from the request, so BRESP, RDATA and RRESP are registered in the slave.
+
+Profile entries sit in one ``vy_ram_1r1w`` of 576 words, entry (p, r, e) at word
+``18 (8p + r) + e``. The commit engine owns the read port whenever ``prof_rd_en_i`` is
+high, which is up to 144 cycles in a row during a walk. A ``PROF_ENTRY`` read waits in
+the slave until the port is free (``table_free``), and its data is in the R register
+two cycles after it goes out. While such a read waits, the slave holds any
+``PROF_ENTRY`` write, because a later write would otherwise reach the table first and
+the read would return the new entry. The held write is released in the cycle the
+read goes out, and the RAM returns the old word when a read and a write meet on one
+address. We hold every entry write rather than compare addresses, as the case is rare
+and the hold ends with the read.
+
+Each event input is counted in its own cycle. Every counted event source signals at
+most one event per cycle, and ``vy_rrc`` ends timed-out jobs one per cycle, so two
+timer expiries in one cycle are counted in consecutive cycles.

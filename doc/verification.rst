@@ -85,6 +85,39 @@ a response, two events on one counter in one cycle, and a job creation in the sa
 cycle as a write to its profile. ``all_tags`` does not hold all 32 jobs live at once,
 because the channel model serves a requested read within a few cycles.
 
+Formal proofs
+-------------
+
+The proofs run under SymbiYosys, which reads the RTL through ``read_slang`` with
+``FORMAL`` defined. Each property is a ``VY_PROVE`` in the RTL or in the harness, so the
+ones in the RTL also run as concurrent assertions in every Verilator test. A harness
+holds the environment assumptions and the reference state, such as a shadow of one
+address.
+
+=========  ===========================  ============================================  ===================
+unit       proof                        properties                                    result
+=========  ===========================  ============================================  ===================
+vy_regs    ``dv/formal/regs/            one B per accepted write and one R per        full proof by
+           vy_regs.sby``, tasks         accepted read, in acceptance order, none      k-induction (depth
+           ``prove`` and ``progress``   without a request; valid and payload held     8) in both tasks
+                                        until ready on B and R; a read of any
+                                        profile entry returns the value at its
+                                        acceptance (shadow entry chosen by the
+                                        solver); every counter event counted; a
+                                        profile write never applied in the cycle
+                                        of a job creation naming it; in
+                                        ``progress``, BVALID within 2 and RVALID
+                                        within 3 cycles of acceptance plus the
+                                        cycles the commit engine keeps the table
+                                        port (runs of at most 3 cycles)
+=========  ===========================  ============================================  ===================
+
+The vy_regs proof leaves the commit engine, the job events and the AXI4-Lite ready
+inputs free, and takes reset at any cycle. Only profile entries are shadowed, so the
+read order of the other registers rests on the simulation tests. The proof was run
+with ``sby -f dv/formal/regs/vy_regs.sby`` from the repository root, and ``make formal``
+runs every ``dv/formal/*/*.sby``.
+
 Invariants
 ----------
 
