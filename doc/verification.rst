@@ -101,9 +101,11 @@ vy_regs    ``dv/formal/regs/            one B per accepted write and one R per  
            vy_regs.sby``, tasks         accepted read, in acceptance order, none      k-induction (depth
            ``prove`` and ``progress``   without a request; valid and payload held     8) in both tasks
                                         until ready on B and R; a read of any
-                                        profile entry returns the value at its
-                                        acceptance (shadow entry chosen by the
-                                        solver); every counter event counted; a
+                                        read-write register or profile entry
+                                        returns the value at its acceptance, and
+                                        the reset value after reset (shadow
+                                        address chosen by the solver); unlisted
+                                        bits read 0; every counter event counted; a
                                         profile write never applied in the cycle
                                         of a job creation naming it; in
                                         ``progress``, BVALID within 2 and RVALID
@@ -113,10 +115,11 @@ vy_regs    ``dv/formal/regs/            one B per accepted write and one R per  
 =========  ===========================  ============================================  ===================
 
 The vy_regs proof leaves the commit engine, the job events and the AXI4-Lite ready
-inputs free, and takes reset at any cycle. Only profile entries are shadowed, so the
-read order of the other registers rests on the simulation tests. The proof was run
-with ``sby -f dv/formal/regs/vy_regs.sby`` from the repository root, and ``make formal``
-runs every ``dv/formal/*/*.sby``.
+inputs free, and takes reset at any cycle. Registers that change on their own
+(status, counters, ``IRQ_STATUS``) are not shadowed. The properties of the harness run
+only under SymbiYosys, while those in ``vy_regs_axil`` and ``vy_regs_file`` also run in
+every top-level test. The proof was run with ``sby -f dv/formal/regs/vy_regs.sby`` from
+the repository root, and ``make formal`` runs every ``dv/formal/*/*.sby``.
 
 Invariants
 ----------

@@ -1,7 +1,8 @@
-# vy_regs: AXI4-Lite response order, read ordering against a shadow entry, handshakes
+# vy_regs: AXI4-Lite response order, read ordering against a shadow register, handshakes
 # and counters. The prove task leaves the commit engine unconstrained, the progress
 # task limits its runs on the table port to three cycles and adds the response bounds.
-# Paths are relative to the repository root.
+# Both tasks are full proofs by k-induction at depth 8. Paths are relative to the
+# repository root.
 [tasks]
 prove
 progress

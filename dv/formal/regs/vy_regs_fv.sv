@@ -1,5 +1,5 @@
 // Formal harness of vy_regs: AXI4-Lite master assumptions, response tracking and a
-// shadow of one profile entry
+// shadow of one read-write register or profile entry
 module vy_regs_fv
   import vy_pkg::*;
   import vy_regs_pkg::*;
@@ -44,6 +44,8 @@ module vy_regs_fv
   localparam int unsigned EntryW = $bits(prof_entry_t);
   localparam int unsigned TableAw = $clog2(NumProfiles * MaxRows * MaxDeg);
   localparam logic [AxilDw-1:0] EntryMask = AxilDw'({EntryW{1'b1}});
+  localparam logic [AxilDw-1:0] DegMask = AxilDw'({EdgeW{1'b1}});
+  localparam logic [AxilDw-1:0] RowsMask = AxilDw'({RowCntW{1'b1}});
   localparam int unsigned AgeW = 8;
 
   logic                                                  s_axil_awready;
@@ -140,9 +142,75 @@ module vy_regs_fv
     end
   end
 
-  // The shadow is a profile entry
+  // Readable fields of the read-write registers and the reset values that
+  // interface.rst gives. Profile rows, degrees and entries have none.
+  logic              shadow_table;
+  logic              shadow_block;
+  logic [AxilDw-1:0] shadow_mask;
+  logic              reset_known;
+  logic [AxilDw-1:0] reset_value;
+
+  assign shadow_table = {shadow_addr_i[15:12], 12'd0} == 16'h1000;
+  assign shadow_block = {shadow_addr_i[15:7], 7'd0} == 16'h0100;
+
+  always_comb begin
+    shadow_mask = '0;
+    reset_known = 1'b1;
+    reset_value = '0;
+    if (shadow_table) begin
+      reset_known = 1'b0;
+      if (32'(shadow_addr_i[6:2]) < MaxDeg) begin
+        shadow_mask = EntryMask;
+      end else if (shadow_addr_i[6:2] == 5'd31) begin
+        shadow_mask = DegMask;
+      end
+    end else if (shadow_block) begin
+      reset_known = 1'b0;
+      if (shadow_addr_i[4:2] == 3'd0) begin
+        shadow_mask = RowsMask;
+      end
+    end else begin
+      unique case ({
+        shadow_addr_i, 2'b00
+      })
+        AddrCtrl:        shadow_mask = 32'h0000_0F01;
+        AddrIrqEnable:   shadow_mask = 32'h0000_000F;
+        AddrGamma: begin
+          shadow_mask = 32'h0000_3F3F;
+          reset_value = 32'h0000_0808;
+        end
+        AddrIterMax: begin
+          shadow_mask = 32'h003F_3F3F;
+          reset_value = 32'h000A_0A0A;
+        end
+        AddrReadTimeout: shadow_mask = 32'hFFFF_FFFF;
+        AddrWaitLimit:   shadow_mask = 32'hFFFF_FFFF;
+        AddrOfsStep1:    shadow_mask = 32'h00FF_FFFF;
+        AddrOfsStep2Lo:  shadow_mask = 32'hFFFF_FFFF;
+        AddrOfsStep2Hi:  shadow_mask = 32'h00FF_FFFF;
+        AddrLlrStep0: begin
+          shadow_mask = 32'h0000_3F3F;
+          reset_value = 32'h0000_3010;
+        end
+        AddrLlrStep1: begin
+          shadow_mask = 32'h3F3F_3F3F;
+          reset_value = 32'h2838_0818;
+        end
+        AddrLlrStep2Lo: begin
+          shadow_mask = 32'h3F3F_3F3F;
+          reset_value = 32'h040C_141C;
+        end
+        AddrLlrStep2Hi: begin
+          shadow_mask = 32'h3F3F_3F3F;
+          reset_value = 32'h242C_343C;
+        end
+        default:         shadow_mask = '0;
+      endcase
+    end
+  end
+
   always @(posedge clk_i) begin
-    assume ((shadow_addr_i[15:12] == 4'h1) && (shadow_addr_i[6:2] < EdgeW'(MaxDeg)));
+    assume (shadow_mask != '0);
   end
 
   // Commit-engine reads come in runs of at most BusyMax cycles
@@ -214,8 +282,8 @@ module vy_regs_fv
   assign wr_shadow = wr_addr_q == shadow_addr_i;
   assign rd_shadow = rd_addr_q == shadow_addr_i;
 
-  // Shadow of the entry, written by every write to it that is answered OKAY. The
-  // table is not reset, so the entry is unknown until its first write.
+  // Shadow of the register, written by every write to it that is answered OKAY.
+  // Without a reset value it is unknown until the first write.
   logic              shadow_known_q;
   logic [AxilDw-1:0] shadow_q;
   logic              wr_lands;
@@ -224,19 +292,19 @@ module vy_regs_fv
 
   assign wr_lands     = s_axil_bvalid && (s_axil_bresp == RespOkay) && wr_full && wr_shadow;
   assign shadow_known = shadow_known_q || wr_lands;
-  assign shadow_now   = wr_lands ? (wr_data_q & EntryMask) : shadow_q;
+  assign shadow_now   = wr_lands ? (wr_data_q & shadow_mask) : shadow_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_known_q <= 1'b0;
-      shadow_q       <= '0;
+      shadow_known_q <= reset_known;
+      shadow_q       <= reset_value;
     end else begin
       shadow_known_q <= shadow_known;
       shadow_q       <= shadow_now;
     end
   end
 
-  // Expected data of an open read of the entry: the shadow at its acceptance, and
+  // Expected data of an open read of the register: the shadow at its acceptance, and
   // a write accepted in an earlier cycle but not yet answered still counts
   logic              exp_known_q;
   logic [AxilDw-1:0] exp_q;
@@ -245,7 +313,7 @@ module vy_regs_fv
   logic [AxilDw-1:0] exp_now;
 
   assign exp_known = exp_known_q || (exp_wait_q && wr_lands);
-  assign exp_now   = (exp_wait_q && wr_lands) ? (wr_data_q & EntryMask) : exp_q;
+  assign exp_now   = (exp_wait_q && wr_lands) ? (wr_data_q & shadow_mask) : exp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,8 +343,8 @@ module vy_regs_fv
 
   `VY_PROVE(a_read_old, !(shadow_r && exp_known) || read_ok)
   `VY_PROVE(a_b_first, !exp_wait_q || s_axil_bvalid)
-  // Unlisted entry bits read 0
-  `VY_PROVE(a_entry_bits, !shadow_r || ((s_axil_rdata & ~EntryMask) == '0))
+  // Unlisted bits read 0
+  `VY_PROVE(a_field_bits, !shadow_r || ((s_axil_rdata & ~shadow_mask) == '0))
 
   // Progress: BVALID at most 2 cycles and RVALID at most 3 cycles after acceptance,
   // plus the cycles the commit engine keeps the table port
@@ -297,13 +365,68 @@ module vy_regs_fv
   `VY_PROVE(a_read_progress, (BusyMax == 0) || (rd_age_q <= AgeW'(BusyMax + 2)))
 
   // Induction strengthening: the harness and the slave agree on open requests, and
-  // the table holds the shadow
+  // the register or the table holds the shadow
   logic [TableAw-1:0] shadow_index;
-  logic [ EntryW-1:0] shadow_word;
+  logic [ AxilDw-1:0] shadow_state;
 
   assign shadow_index = TableAw'(MaxDeg * {shadow_addr_i[11:10], shadow_addr_i[9:7]} +
                                  shadow_addr_i[6:2]);
-  assign shadow_word = u_regs.u_file.u_table.g_flops.mem_q[shadow_index];
+
+  always_comb begin
+    shadow_state = '0;
+    if (shadow_table && (shadow_mask == EntryMask)) begin
+      shadow_state = AxilDw'(u_regs.u_file.u_table.g_flops.mem_q[shadow_index]);
+    end else if (shadow_table) begin
+      shadow_state = AxilDw'(u_regs.u_file.prof_deg_q[shadow_addr_i[11:10]][shadow_addr_i[9:7]]);
+    end else if (shadow_block) begin
+      shadow_state = AxilDw'(u_regs.u_file.prof_rows_q[shadow_addr_i[6:5]]);
+    end else begin
+      unique case ({
+        shadow_addr_i, 2'b00
+      })
+        AddrCtrl: begin
+          shadow_state[0]    = u_regs.u_file.enable_q;
+          shadow_state[11:8] = u_regs.u_file.epoch_q;
+        end
+        AddrIrqEnable: shadow_state[3:0] = u_regs.u_file.irq_enable_q;
+        AddrGamma: begin
+          shadow_state[5:0]  = u_regs.u_file.gamma_ch_q;
+          shadow_state[13:8] = u_regs.u_file.gamma_c2v_q;
+        end
+        AddrIterMax: begin
+          for (int k = 0; k < 3; k++) begin
+            shadow_state[8*k+:6] = u_regs.u_file.iter_max_q[k];
+          end
+        end
+        AddrReadTimeout: shadow_state = u_regs.u_file.read_timeout_q;
+        AddrWaitLimit: shadow_state = u_regs.u_file.wait_limit_q;
+        AddrOfsStep1: shadow_state[23:0] = u_regs.u_file.ofs_step1_q;
+        AddrOfsStep2Lo: shadow_state = u_regs.u_file.ofs_step2_q[3:0];
+        AddrOfsStep2Hi: shadow_state[23:0] = u_regs.u_file.ofs_step2_q[6:4];
+        AddrLlrStep0: begin
+          for (int k = 0; k < 2; k++) begin
+            shadow_state[8*k+:6] = u_regs.u_file.llr_step0_q[k];
+          end
+        end
+        AddrLlrStep1: begin
+          for (int k = 0; k < 4; k++) begin
+            shadow_state[8*k+:6] = u_regs.u_file.llr_step1_q[k];
+          end
+        end
+        AddrLlrStep2Lo: begin
+          for (int k = 0; k < 4; k++) begin
+            shadow_state[8*k+:6] = u_regs.u_file.llr_step2_q[k];
+          end
+        end
+        AddrLlrStep2Hi: begin
+          for (int k = 0; k < 4; k++) begin
+            shadow_state[8*k+:6] = u_regs.u_file.llr_step2_q[4+k];
+          end
+        end
+        default: shadow_state = '0;
+      endcase
+    end
+  end
 
   `VY_PROVE(a_inv_aw, aw_got_q == (u_regs.u_axil.aw_pend_q || s_axil_bvalid))
   `VY_PROVE(a_inv_w, w_got_q == (u_regs.u_axil.w_pend_q || s_axil_bvalid))
@@ -312,13 +435,12 @@ module vy_regs_fv
   `VY_PROVE(a_inv_ar,
             rd_got_q == (u_regs.u_axil.ar_pend_q || u_regs.u_axil.ar_ram_q || s_axil_rvalid))
   `VY_PROVE(a_inv_raddr, !rd_got_q || (u_regs.u_axil.ar_req_q == decode_req(rd_addr_q)))
-  `VY_PROVE(a_inv_table, !shadow_known || (AxilDw'(shadow_word) == shadow_now))
+  `VY_PROVE(a_inv_state, !shadow_known || (shadow_state == shadow_now))
   logic shadow_open;
 
   assign shadow_open = rd_got_q && rd_shadow && exp_known;
 
-  `VY_PROVE(a_inv_pending,
-            !(shadow_open && u_regs.u_axil.ar_pend_q) || (AxilDw'(shadow_word) == exp_now))
+  `VY_PROVE(a_inv_pending, !(shadow_open && u_regs.u_axil.ar_pend_q) || (shadow_state == exp_now))
   `VY_PROVE(a_inv_ram_out,
             !(shadow_open && u_regs.u_axil.ar_ram_q) || (u_regs.u_file.table_rdata_o == exp_now))
 
