@@ -202,10 +202,13 @@ module vy_regs_axil
   `VY_PROVE(a_r_request, !s_axil_rvalid_o || (ar_open_q != '0))
 
   // Valid and payload held until ready
+  logic [AxilDw+1:0] r_payload;
+
+  assign r_payload = {s_axil_rdata_o, s_axil_rresp_o};
+
   `VY_PROVE(a_b_hold, !$past(rst_ni && s_axil_bvalid_o && !s_axil_bready_i)
             || (s_axil_bvalid_o && (s_axil_bresp_o == $past(s_axil_bresp_o))))
   `VY_PROVE(a_r_hold, !$past(rst_ni && s_axil_rvalid_o && !s_axil_rready_i)
-            || (s_axil_rvalid_o && (s_axil_rdata_o == $past(s_axil_rdata_o)
-            ) && (s_axil_rresp_o == $past(s_axil_rresp_o))))
+            || (s_axil_rvalid_o && (r_payload == $past(r_payload))))
 
 endmodule

@@ -106,12 +106,12 @@ module vy_regs_file
     return {ofs[3], ofs[2], ofs[1], ofs[0]};
   endfunction
 
+  // Access execution
   logic                                                    wr_locked;
   logic                                                    wr_apply;
   logic         [             1:0]                         wr_resp;
   logic         [      AxilDw-1:0]                         rd_word;
   logic         [             1:0]                         rd_resp;
-
 
   // Configuration registers
   logic                                                    enable_q;
@@ -152,7 +152,6 @@ module vy_regs_file
   logic                                                    table_re;
   logic         [     TableAw-1:0]                         table_raddr;
   logic         [      EntryW-1:0]                         table_rdata;
-
 
   // Read data
   always_comb begin
