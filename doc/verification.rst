@@ -116,10 +116,22 @@ vy_regs    ``dv/formal/regs/            one B per accepted write and one R per  
 
 The vy_regs proof leaves the commit engine, the job events and the AXI4-Lite ready
 inputs free, and takes reset at any cycle. Registers that change on their own
-(status, counters, ``IRQ_STATUS``) are not shadowed. The properties of the harness run
-only under SymbiYosys, while those in ``vy_regs_axil`` and ``vy_regs_file`` also run in
-every top-level test. The proof was run with ``sby -f dv/formal/regs/vy_regs.sby`` from
-the repository root, and ``make formal`` runs every ``dv/formal/*/*.sby``.
+(status, counters, ``IRQ_STATUS``) are not shadowed. The assertions in ``vy_regs_axil``
+and ``vy_regs_file`` also run in every top-level test. The harness properties run in
+Verilator on ``dv/formal/regs/vy_regs_fv_tb.sv``, which drives 200,000 cycles of random
+AXI4-Lite traffic, table-port use and resets through the harness. Its seed picks the
+shadow address, and seeds 1 to 5 cover every choice:
+
+.. code-block:: none
+
+   verilator --binary --timing --assert --timescale 1ns/1ps -F rtl/vy_nbldpc.f \
+     dv/formal/regs/vy_regs_fv.sv dv/formal/regs/vy_regs_fv_tb.sv \
+     --top-module vy_regs_fv_tb -Mdir build/fv_regs -o vy_regs_fv_tb
+   build/fv_regs/vy_regs_fv_tb +seed=1
+
+The proof was run with ``sby -f dv/formal/regs/vy_regs.sby`` from the repository root,
+and the random run with seeds 1 to 5, all passing. ``make formal`` runs every
+``dv/formal/*/*.sby``.
 
 Invariants
 ----------

@@ -116,7 +116,11 @@ module vy_regs_fv
   );
 
   // Reset in the first cycle
-  logic init_q = 1'b1;
+  logic init_q;
+
+  initial begin
+    init_q = 1'b1;
+  end
 
   always @(posedge clk_i) begin
     init_q <= 1'b0;
@@ -126,8 +130,9 @@ module vy_regs_fv
   always @(posedge clk_i) begin
     if (init_q) begin
       assume (!rst_ni);
+    end else begin
+      assume (shadow_addr_i == $past(shadow_addr_i));
     end
-    assume (shadow_addr_i == $past(shadow_addr_i));
     if (!rst_ni) begin
       assume (!s_axil_awvalid_i && !s_axil_wvalid_i && !s_axil_arvalid_i);
     end
