@@ -271,9 +271,9 @@ Access order
 The slave holds one write and one read at a time, and answers every accepted write
 with exactly one B and every accepted read with exactly one R. A write is accepted in
 the cycle of its last handshake on AW and W (they can come in either order), and a
-read in the cycle of its AR handshake. AWREADY and WREADY stay low from the acceptance
-of a write until its B has been accepted, and ARREADY stays low from the acceptance of
-a read until its R has been accepted.
+read in the cycle of its AR handshake. After its handshake, each of AWREADY, WREADY
+and ARREADY stays low up to and including the cycle in which the response of that
+access is accepted.
 
 An access executes in the cycle after its acceptance. BVALID is raised in the cycle
 after a write executes, and RVALID in the cycle after a read of a register executes
