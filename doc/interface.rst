@@ -271,9 +271,9 @@ Firmware writes ``PROF_ROWS``, the degrees and the entries of a profile, then wr
 profile p clears its valid bit. A write or commit to a profile that a live job
 references, or that is committing, gets SLVERR and changes nothing. A commit while
 another profile is committing gets SLVERR. A job references its profile from its
-creation until its status beat is accepted. When a job creation and a write to the
-same profile fall in the same cycle, the creation is taken first and the write gets
-SLVERR.
+creation until its status beat is accepted. The check is made when the write executes
+(see Access order below), and a job created in that cycle already references its
+profile, so the creation is taken first and the write gets SLVERR.
 
 The commit checks the profile and computes its stall pattern and T_iter. It takes at
 most 20,000 cycles. On success the profile becomes valid, ``PROF_TIMING`` is updated
@@ -291,6 +291,44 @@ code  meaning
 6     a zero coefficient
 ====  ===================================================
 
+Access order
+~~~~~~~~~~~~
+
+The slave holds one write and one read at a time, and answers every accepted write
+with exactly one B and every accepted read with exactly one R. A write is accepted in
+the cycle of its last handshake on AW and W (they can come in either order), and a
+read in the cycle of its AR handshake. After its handshake, each of AWREADY, WREADY
+and ARREADY stays low up to and including the cycle in which the response of that
+access is accepted.
+
+An access executes in the cycle after its acceptance. BVALID is raised in the cycle
+after a write executes, and RVALID in the cycle after a read of a register executes
+or two cycles after a read of ``PROF_ENTRY`` executes. Reads of ``PROF_ENTRY`` share the
+table's read port with the commit engine, which has priority. Such a read waits while
+a commit walks its profile (up to 144 cycles in a row) and executes in the first cycle
+the port is free. A write to ``PROF_ENTRY`` accepted from the cycle of such a read's
+acceptance up to the cycle before the read executes is held, and executes in the same
+cycle as the read. Every other access executes in the cycle after its acceptance.
+
+A read returns the value at its acceptance. It sees every write accepted in an earlier
+cycle and answered OKAY, and no write accepted in the same or a later cycle, even when
+that write's B comes before the read's R. For two accesses to one address:
+
+=====================================  ==============================================
+accepted                               the read returns
+=====================================  ==============================================
+read, then write in a later cycle      the old value
+write, then read in a later cycle      the written value, or the old value if the
+                                       write got SLVERR or DECERR
+read and write in the same cycle       the old value
+=====================================  ==============================================
+
+For example, firmware reads ``PROF_ENTRY(1, 0, 0)`` while profile 0 commits and writes
+the same entry in the next cycle. The read waits for the table port and the write
+waits behind it. When the commit leaves the port free, both execute in the same
+cycle, the write's B follows one cycle later, and the read's R one cycle after the B,
+with the entry as it was before the write.
+
 Event cycles
 ~~~~~~~~~~~~
 
@@ -305,9 +343,9 @@ event                                    cycle
 job creation                             the cycle in which the first beat of its
                                          step-0 page is accepted
 read complete                            the cycle in which its last beat is accepted
-register write executed                  the cycle after the later of its AW and W
-                                         handshakes (a profile write is refused or
-                                         takes effect in this cycle)
+register write executed                  the cycle after its acceptance, as above,
+                                         or with the read it waits for (a profile
+                                         write is refused or takes effect then)
 abort mark set                           the cycle after the ``ABORT`` write is executed
 read timer start                         the cycle after the end decision that queues
                                          the request
@@ -335,7 +373,8 @@ requests                                                 outcome
 =======================================================  ===========================
 AXI4-Lite read and write to the same register in the     the read returns the old
 same cycle                                               value
-write to a profile and a job creation naming it          creation first, SLVERR
+write to a profile and a job creation naming it in       creation first, SLVERR
+the write's execution cycle
 abort and the decode's end decision in the same cycle    end decision first when it
                                                          finishes the job
 read timer expiry and the read's response                response first
@@ -345,5 +384,6 @@ two jobs with status-only packets ending in the same     lower tag first
 cycle
 end of a job in the cycle before its request is          request sent, pages of its
 presented                                                read dropped
-two events on one counter                                both counted
+two events on one counter in the same cycle (timer       both counted, timer expiries
+expiries of two jobs)                                    in consecutive cycles
 =======================================================  ===========================

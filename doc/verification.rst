@@ -186,6 +186,54 @@ outstanding, and a cancelled request dropped at the head while its tag already
 waits with a new one. Both tasks of ``dv/formal/rrc/vy_rrc.sby`` pass: the proof
 closes by induction in about a minute, and every cover is reached by step 19.
 
+Formal proofs
+-------------
+
+The proofs run under SymbiYosys, which reads the RTL through ``read_slang`` with
+``FORMAL`` defined. Each property is a ``VY_PROVE`` in the RTL or in the harness, so the
+ones in the RTL also run as concurrent assertions in every Verilator test. A harness
+holds the environment assumptions and the reference state, such as a shadow of one
+address.
+
+=========  ===========================  ============================================  ===================
+unit       proof                        properties                                    result
+=========  ===========================  ============================================  ===================
+vy_regs    ``dv/formal/regs/            one B per accepted write and one R per        full proof by
+           vy_regs.sby``, tasks         accepted read, in acceptance order, none      k-induction (depth
+           ``prove`` and ``progress``   without a request; valid and payload held     8) in both tasks
+                                        until ready on B and R; a read of any
+                                        read-write register or profile entry
+                                        returns the value at its acceptance, and
+                                        the reset value after reset (shadow
+                                        address chosen by the solver); unlisted
+                                        bits read 0; every counter event counted; a
+                                        profile write never applied in the cycle
+                                        of a job creation naming it; in
+                                        ``progress``, BVALID within 2 and RVALID
+                                        within 3 cycles of acceptance plus the
+                                        cycles the commit engine keeps the table
+                                        port (runs of at most 3 cycles)
+=========  ===========================  ============================================  ===================
+
+The vy_regs proof leaves the commit engine, the job events and the AXI4-Lite ready
+inputs free, and takes reset at any cycle. Registers that change on their own
+(status, counters, ``IRQ_STATUS``) are not shadowed. The assertions in ``vy_regs_axil``
+and ``vy_regs_file`` also run in every top-level test. The harness properties run in
+Verilator on ``dv/formal/regs/vy_regs_fv_tb.sv``, which drives 200,000 cycles of random
+AXI4-Lite traffic, table-port use and resets through the harness. Its seed picks the
+shadow address, and seeds 1 to 5 cover every choice:
+
+.. code-block:: none
+
+   verilator --binary --timing --assert --timescale 1ns/1ps -F rtl/vy_nbldpc.f \
+     dv/formal/regs/vy_regs_fv.sv dv/formal/regs/vy_regs_fv_tb.sv \
+     --top-module vy_regs_fv_tb -Mdir build/fv_regs -o vy_regs_fv_tb
+   build/fv_regs/vy_regs_fv_tb +seed=1
+
+The proof was run with ``sby -f dv/formal/regs/vy_regs.sby`` from the repository root,
+and the random run with seeds 1 to 5, all passing. ``make formal`` runs every
+``dv/formal/*/*.sby``.
+
 Invariants
 ----------
 
