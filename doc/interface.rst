@@ -352,6 +352,10 @@ read timer start                         the cycle after the end decision that q
 read timer expiry                        the first cycle in which the timer has counted
                                          ``READ_TIMEOUT`` unfrozen cycles, which is
                                          ``Y + READ_TIMEOUT + 1`` when nothing freezes it
+                                         (``WAIT_LIMIT`` likewise, never frozen). When
+                                         several jobs reach their limit together, they
+                                         expire one per cycle, lowest tag first, and
+                                         none in a cycle with an error response
 =======================================  =============================================
 
 For example, an ``ABORT`` whose later handshake falls at Y - 2 sets the mark at Y,
