@@ -25,6 +25,7 @@ TBL_MAX = 31
 ABSENT = 1 << 12
 
 _SYMBOLS = np.arange(Q, dtype=np.int64)
+_SYMBOLS32 = _SYMBOLS.astype(np.int32)
 
 
 class Arith:
@@ -51,7 +52,7 @@ FLOAT = Arith(False)
 def select_vec(v, arith=FIXED):
     """The 6 symbols with the smallest (v[x], x), in that order, and their values."""
     if arith.fixed:
-        key = np.asarray(v, dtype=np.int32) * Q + _SYMBOLS.astype(np.int32)
+        key = np.asarray(v, dtype=np.int32) * Q + _SYMBOLS32
         best = np.sort(key, axis=-1)[..., :NM]
         return (best & (Q - 1)).astype(np.uint8), best >> 4
     order = np.argsort(v, axis=-1, kind="stable")[..., :NM]
@@ -60,8 +61,11 @@ def select_vec(v, arith=FIXED):
 
 def expand_vec(sym, llr, gamma, arith=FIXED):
     rest = arith.sat_llr(llr[..., NM - 1] + gamma)
-    out = np.repeat(rest[..., None], Q, axis=-1).astype(arith.dtype)
-    np.put_along_axis(out, sym.astype(np.intp), llr.astype(arith.dtype), axis=-1)
+    out = np.empty(sym.shape[:-1] + (Q,), dtype=arith.dtype)
+    out[...] = rest[..., None]
+    rows = out.reshape(-1, Q)
+    flat = sym.reshape(-1, NM).astype(np.intp) + _row_base(rows.shape[0], Q)
+    rows.ravel()[flat] = llr.reshape(-1, NM)
     return out
 
 
@@ -74,67 +78,65 @@ def trunc_vec(v, arith=FIXED):
     return sym, arith.sat_llr(llr)
 
 
+def _row_base(rows, width):
+    return (np.arange(rows, dtype=np.intp) * width)[:, None]
+
+
 def ecn_vec(a_sym, a_llr, b_sym, b_llr, arith=FIXED):
-    """Elementary check node over a batch of list pairs."""
-    if not arith.fixed:
-        return _ecn_merge(a_sym, a_llr, b_sym, b_llr, arith)
+    """Elementary check node over a batch of list pairs.
 
-    # Sort the 36 sums by (sum, symbol). The first occurrence of a symbol is its
-    # merged value, and the first six distinct symbols are exactly select().
-    a_l = a_llr.astype(np.int32, copy=False)
-    b_l = b_llr.astype(np.int32, copy=False)
-    key = np.minimum(a_l[..., :, None] + b_l[..., None, :], LLR_MAX)
-    key *= Q
-    key |= a_sym[..., :, None].astype(np.int32) ^ b_sym[..., None, :].astype(np.int32)
-    shape = key.shape[:-2]
-    # int32 keys take a much faster sort path in NumPy than int16 ones
-    key = np.sort(key.reshape(shape + (NM * NM,)), axis=-1)
-    onehot = np.left_shift(np.uint16(1), (key & (Q - 1)).astype(np.uint16))
-    seen = np.bitwise_or.accumulate(onehot, axis=-1)
-    fresh = np.ones(key.shape, dtype=bool)
-    fresh[..., 1:] = (seen[..., :-1] & onehot[..., 1:]) == 0
-    fresh &= np.cumsum(fresh, axis=-1, dtype=np.int8) <= NM
-    best = key[fresh].reshape(shape + (NM,))
-    return (best & (Q - 1)).astype(np.uint8), best >> 4
-
-
-def _ecn_merge(a_sym, a_llr, b_sym, b_llr, arith):
-    """ECN by merging per output symbol, used by the floating-point mode."""
+    We merge by symbol directly: row i of the 6 x 6 sums holds 6 distinct symbols, so
+    each of the 6 rounds is a plain gather, min and scatter into a 16-entry vector.
+    Symbols that no sum reaches stay absent and can never be selected, because the two
+    lists always give at least 6 distinct symbols.
+    """
     shape = a_sym.shape[:-1]
-    b_full = np.full(shape + (Q,), arith.absent, dtype=arith.dtype)
-    np.put_along_axis(b_full, b_sym.astype(np.intp), b_llr.astype(arith.dtype), axis=-1)
-
-    merged = np.full(shape + (Q,), arith.absent, dtype=arith.dtype)
+    a_s = a_sym.reshape(-1, NM).astype(np.intp)
+    a_l = a_llr.reshape(-1, NM)
+    b_l = b_llr.reshape(-1, NM)
+    rows = a_s.shape[0]
+    b_flat = b_sym.reshape(-1, NM).astype(np.intp) + _row_base(rows, Q)
+    merged = np.full(rows * Q, arith.absent, dtype=arith.dtype)
     for i in range(NM):
-        partner = _SYMBOLS ^ a_sym[..., i:i + 1].astype(np.int64)
-        cand = np.take_along_axis(b_full, partner, axis=-1) + a_llr[..., i:i + 1]
-        np.minimum(merged, cand, out=merged)
-    if arith.fixed:
-        merged = np.where(merged >= ABSENT, ABSENT, np.minimum(merged, LLR_MAX))
-    return select_vec(merged, arith)
+        index = b_flat ^ a_s[:, i:i + 1]
+        cand = arith.sat_llr(a_l[:, i:i + 1] + b_l)
+        if i:
+            np.minimum(cand, merged[index], out=cand)
+        merged[index] = cand
+    sym, llr = select_vec(merged.reshape(rows, Q), arith)
+    return sym.reshape(shape + (NM,)), llr.reshape(shape + (NM,))
 
 
 def check_node_vec(v_sym, v_llr, arith=FIXED):
-    """Forward, backward and merge over edges on axis 0, in the check domain."""
+    """Forward, backward and merge over edges on axis 0, in the check domain.
+
+    The forward and backward recursions run side by side as one ECN batch per step,
+    and all merges run as a single batch at the end.
+    """
     d = v_sym.shape[0]
-    f_sym, f_llr = [v_sym[0]], [v_llr[0]]
-    for e in range(1, d - 1):
-        s, l = ecn_vec(f_sym[-1], f_llr[-1], v_sym[e], v_llr[e], arith)
-        f_sym.append(s)
-        f_llr.append(l)
-
-    b_sym = [None] * d
-    b_llr = [None] * d
+    if d == 2:
+        return v_sym[::-1].copy(), v_llr[::-1].copy()
+    f_sym = np.empty((d - 1,) + v_sym.shape[1:], dtype=np.uint8)
+    f_llr = np.empty((d - 1,) + v_llr.shape[1:], dtype=v_llr.dtype)
+    b_sym = np.empty_like(v_sym)
+    b_llr = np.empty_like(v_llr)
+    f_sym[0], f_llr[0] = v_sym[0], v_llr[0]
     b_sym[d - 1], b_llr[d - 1] = v_sym[d - 1], v_llr[d - 1]
-    for e in range(d - 2, 0, -1):
-        b_sym[e], b_llr[e] = ecn_vec(b_sym[e + 1], b_llr[e + 1], v_sym[e], v_llr[e], arith)
 
+    # forward and backward
+    for k in range(1, d - 1):
+        back = d - 1 - k
+        s, l = ecn_vec(np.stack((f_sym[k - 1], b_sym[back + 1])), np.stack((f_llr[k - 1], b_llr[back + 1])),
+                       v_sym[[k, back]], v_llr[[k, back]], arith)
+        f_sym[k], b_sym[back] = s
+        f_llr[k], b_llr[back] = l
+
+    # merge
     c_sym = np.empty_like(v_sym)
-    c_llr = np.empty_like(v_llr)
+    c_llr = np.empty((d,) + v_llr.shape[1:], dtype=f_llr.dtype)
     c_sym[0], c_llr[0] = b_sym[1], b_llr[1]
     c_sym[d - 1], c_llr[d - 1] = f_sym[d - 2], f_llr[d - 2]
-    for e in range(1, d - 1):
-        c_sym[e], c_llr[e] = ecn_vec(f_sym[e - 1], f_llr[e - 1], b_sym[e + 1], b_llr[e + 1], arith)
+    c_sym[1:d - 1], c_llr[1:d - 1] = ecn_vec(f_sym[:d - 2], f_llr[:d - 2], b_sym[2:], b_llr[2:], arith)
     return c_sym, c_llr
 
 
@@ -229,6 +231,12 @@ class DecodeResult:
 
 
 class LayeredDecoder:
+    """Layered decoder over a batch of codewords.
+
+    Arrays are indexed by codeword symbol first and codeword last, so the edges of a
+    layer gather and scatter whole blocks. A symbol's index is 64 col + v.
+    """
+
     def __init__(self, profile, gamma_ch, gamma_c2v, fixed=True):
         self.profile = profile
         self.arith = FIXED if fixed else FLOAT
@@ -236,28 +244,25 @@ class LayeredDecoder:
         self.gamma_c2v = gamma_c2v
         checks = np.arange(Z)
         self.layers = []
-        for r, row in enumerate(profile.rows):
-            edges = []
-            for e in row:
-                edges.append(dict(
-                    col=e.col,
-                    sym=(checks + e.shift) % Z,
-                    coef=e.coef,
-                    coef_inv=int(gf.INV[e.coef]),
-                    first=profile.first_touch[e.col] == r,
-                    last=profile.last_touch[e.col] == r,
-                ))
-            self.layers.append(edges)
+        for row in profile.rows:
+            coef = np.array([e.coef for e in row], dtype=np.intp)
+            self.layers.append(dict(
+                index=np.array([e.col * Z + (checks + e.shift) % Z for e in row], dtype=np.intp),
+                coef=coef[:, None, None, None],
+                coef_inv=gf.INV[coef].astype(np.intp)[:, None, None, None],
+            ))
+        self.check_index = np.concatenate([layer["index"] for layer in self.layers])
+        self.check_coef = np.concatenate([layer["coef"][:, :, 0, 0] for layer in self.layers])
+        self.layer_start = np.cumsum([0] + profile.degrees[:-1])
 
     def syndrome_ok(self, dec):
-        """True for every codeword whose decisions satisfy every check."""
-        ok = np.ones(dec.shape[0], dtype=bool)
-        for edges in self.layers:
-            acc = np.zeros((dec.shape[0], Z), dtype=np.uint8)
-            for e in edges:
-                acc ^= gf.MUL[e["coef"], dec[:, e["col"], e["sym"]]]
-            ok &= ~acc.any(axis=1)
-        return ok
+        """True for every codeword whose decisions (B, 36, 64) satisfy every check."""
+        return self._syndrome_ok(np.asarray(dec).reshape(dec.shape[0], NUM_SYMS).T)
+
+    def _syndrome_ok(self, dec):
+        terms = gf.MUL[self.check_coef[:, :, None], dec[self.check_index]]
+        acc = np.bitwise_xor.reduceat(terms, self.layer_start, axis=0)
+        return ~acc.reshape(-1, dec.shape[1]).any(axis=0)
 
     def decode(self, bit_values, iter_max):
         """Decode codewords from per-bit values of shape (B, 9216).
@@ -269,79 +274,62 @@ class LayeredDecoder:
         limit = max(1, int(iter_max))
         ch_sym, ch_llr, hard = channel_lists(bit_values, ar)
         batch = ch_sym.shape[0]
-        ch_sym = ch_sym.reshape(batch, NUM_COLS, Z, NM)
-        ch_llr = ch_llr.reshape(batch, NUM_COLS, Z, NM)
         hard = hard.reshape(batch, NUM_SYMS)
 
         success = np.zeros(batch, dtype=bool)
         iterations = np.zeros(batch, dtype=np.int64)
         decisions = np.zeros((batch, NUM_SYMS), dtype=np.uint8)
 
-        m = self.profile.m
-        dmax = max(self.profile.degrees)
-        post = np.zeros((batch, NUM_COLS, Z, Q), dtype=ar.dtype)
-        c2v_sym = np.zeros((batch, m, dmax, Z, NM), dtype=np.uint8)
-        c2v_llr = np.zeros((batch, m, dmax, Z, NM), dtype=ar.dtype)
-        dec = np.zeros((batch, NUM_COLS, Z), dtype=np.uint8)
+        # The first read of every column in iteration 1 is its expanded channel list,
+        # so the posterior starts out as exactly that.
+        post = expand_vec(ch_sym.swapaxes(0, 1), ch_llr.swapaxes(0, 1), self.gamma_ch, ar)
+        c2v = [None] * len(self.layers)
+        dec = np.zeros((NUM_SYMS, batch), dtype=np.uint8)
         live = np.arange(batch)
 
         for it in range(1, limit + 1):
-            for r, edges in enumerate(self.layers):
-                self._layer(r, edges, it == 1, post, c2v_sym, c2v_llr, dec, ch_sym, ch_llr)
+            for r, layer in enumerate(self.layers):
+                c2v[r] = self._layer(layer, c2v[r], post, dec)
 
-            done = self.syndrome_ok(dec)
+            done = self._syndrome_ok(dec)
             if it == limit:
                 done[:] = True
             if done.any():
                 idx = live[done]
-                success[idx] = self.syndrome_ok(dec[done])
+                success[idx] = self._syndrome_ok(dec[:, done])
                 iterations[idx] = it
-                decisions[idx] = dec[done].reshape(-1, NUM_SYMS)
+                decisions[idx] = dec[:, done].T
                 keep = ~done
                 live = live[keep]
-                post, c2v_sym, c2v_llr, dec = post[keep], c2v_sym[keep], c2v_llr[keep], dec[keep]
-                ch_sym, ch_llr = ch_sym[keep], ch_llr[keep]
+                post, dec = post[:, keep], dec[:, keep]
+                c2v = [(s[:, :, keep], l[:, :, keep]) for s, l in c2v]
             if live.size == 0:
                 break
 
         corrected = (decisions != hard).sum(axis=1)
         return DecodeResult(success, iterations, corrected, decisions, hard)
 
-    def _layer(self, r, edges, first_iter, post, c2v_sym, c2v_llr, dec, ch_sym, ch_llr):
+    def _layer(self, layer, c2v, post, dec):
+        """One layer on every check and codeword, returning its new C2V lists."""
         ar = self.arith
-        d = len(edges)
-        batch = post.shape[0]
-        w_all = []
-        v_sym = np.empty((d, batch, Z, NM), dtype=np.uint8)
-        v_llr = np.empty((d, batch, Z, NM), dtype=ar.dtype)
+        index = layer["index"]
 
-        # V2C of every edge
-        for e, edge in enumerate(edges):
-            c, v = edge["col"], edge["sym"]
-            if first_iter and edge["first"]:
-                p = expand_vec(ch_sym[:, c, v], ch_llr[:, c, v], self.gamma_ch, ar)
-            else:
-                p = post[:, c, v]
-            if first_iter:
-                w = norm_vec(p, ar)
-            else:
-                w = norm_vec(p - expand_vec(c2v_sym[:, r, e], c2v_llr[:, r, e], self.gamma_c2v, ar), ar)
-            w_all.append(w)
-            s, l = trunc_vec(w, ar)
-            v_sym[e] = gf.MUL[edge["coef"], s]
-            v_llr[e] = l
+        # V2C
+        p = post[index]
+        if c2v is not None:
+            p = p - expand_vec(c2v[0], c2v[1], self.gamma_c2v, ar)
+        w = norm_vec(p, ar)
+        s, v_llr = trunc_vec(w, ar)
+        v_sym = gf.MUL[layer["coef"], s]
 
         c_sym, c_llr = check_node_vec(v_sym, v_llr, ar)
 
-        # posterior, C2V and decision of every edge
-        for e, edge in enumerate(edges):
-            c, v = edge["col"], edge["sym"]
-            s = gf.MUL[edge["coef_inv"], c_sym[e]]
-            p_new = norm_vec(w_all[e] + expand_vec(s, c_llr[e], self.gamma_c2v, ar), ar)
-            post[:, c, v] = p_new
-            c2v_sym[:, r, e] = s
-            c2v_llr[:, r, e] = c_llr[e]
-            dec[:, c, v] = np.argmax(p_new == 0, axis=-1).astype(np.uint8)
+        # posterior, decision
+        s = gf.MUL[layer["coef_inv"], c_sym]
+        p_new = norm_vec(w + expand_vec(s, c_llr, self.gamma_c2v, ar), ar)
+        post[index] = p_new
+        dec[index] = np.argmax(p_new == 0, axis=-1)
+        return s, c_llr
 
 
 def _decode_chunk(args):
