@@ -55,10 +55,12 @@ synth-part-%:
 	cd $(SYNTH_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DESIGN_NAME=$* NUM_CORES=$(JOBS) synth > flow.log 2>&1
 
-# Fixed point against floating-point EMS at step 2, 2,000 codewords per point
+# Fixed point against floating-point EMS at its own best offsets, step 2, 2,000
+# codewords per point, on ACCURACY_CORES worker processes
+ACCURACY_CORES ?= 4
 accuracy:
-	$(PYTHON) dv/model/accuracy.py --snr 10.0 10.2 10.4 10.6
-	$(PYTHON) dv/model/accuracy.py --snr 9.6 9.8 --seed 2027
+	mkdir -p $(BUILD)/accuracy
+	$(PYTHON) dv/model/accuracy.py --cores $(ACCURACY_CORES) --out $(BUILD)/accuracy/accuracy.json
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS) --build $(abspath $(BUILD))/mutants

@@ -167,8 +167,17 @@ class Case:
     # Jobs
 
     def _make(self, rng, snr_db, density, kind):
-        payload = self.encoder.random_payload(rng, 1, density, self.spec["payload_fill"])[0]
-        code = self.encoder.encode(payload[None])[0]
+        return self._make_many([rng], [snr_db], density, kind)[0]
+
+    def _make_many(self, rngs, snrs, density, kind):
+        """Jobs from one random stream each, encoded together."""
+        payloads = np.stack([self.encoder.random_payload(rng, 1, density, self.spec["payload_fill"])[0]
+                             for rng in rngs])
+        codes = self.encoder.encode(payloads)
+        return [self._written(rng, snr, payload, code, kind)
+                for rng, snr, payload, code in zip(rngs, snrs, payloads, codes)]
+
+    def _written(self, rng, snr_db, payload, code, kind):
         ch = channel.TlcChannel(snr_db, self.spec["page"])
         voltage = ch.write(rng, symbol_bits(code))
         pages, regions = ch.read(voltage, self.offsets[0])
@@ -269,12 +278,10 @@ class Case:
             if index >= SEARCH_LIMIT:
                 missing = [item for _, item in open_items]
                 raise RuntimeError(f"{self.name}: no candidate found for {missing}")
-            batch = []
-            for _ in range(SEARCH_BATCH):
-                rng = np.random.default_rng([self.seed, 2, index])
-                snr = ladder[index % len(ladder)]
-                batch.append(self._make(rng, snr, density, "search"))
-                index += 1
+            numbers = range(index, index + SEARCH_BATCH)
+            batch = self._make_many([np.random.default_rng([self.seed, 2, n]) for n in numbers],
+                                    [ladder[n % len(ladder)] for n in numbers], density, "search")
+            index += SEARCH_BATCH
             res = self._decode(batch)
             ends = None
             if any(item["kind"] == "step" for _, item in open_items):
