@@ -92,12 +92,13 @@ def ecn_vec(a_sym, a_llr, b_sym, b_llr, arith=FIXED):
     """
     shape = a_sym.shape[:-1]
     a_s = a_sym.reshape(-1, NM).astype(np.intp)
-    a_l = a_llr.reshape(-1, NM)
-    b_l = b_llr.reshape(-1, NM)
+    a_l = a_llr.reshape(-1, NM).astype(arith.dtype, copy=False)
+    b_l = b_llr.reshape(-1, NM).astype(arith.dtype, copy=False)
     rows = a_s.shape[0]
     b_flat = b_sym.reshape(-1, NM).astype(np.intp) + _row_base(rows, Q)
     merged = np.full(rows * Q, arith.absent, dtype=arith.dtype)
     for i in range(NM):
+        # the row base is a multiple of 16, so the xor only changes the symbol bits
         index = b_flat ^ a_s[:, i:i + 1]
         cand = arith.sat_llr(a_l[:, i:i + 1] + b_l)
         if i:
