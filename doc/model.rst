@@ -28,15 +28,31 @@ Decoder
 -------
 
 ``ems.LayeredDecoder`` runs the arithmetic of the specification on a batch of
-codewords at once. Its arrays hold every check of a layer for every codeword, so a
-layer costs a few dozen NumPy calls whatever the batch size. ``ems.decode`` also splits
-a large batch over worker processes. The input is the table value t of every codeword
-bit, that is, the LLR table entry of the bit's region, and the result holds the
-outcome, the iteration count, the corrected-symbol count and the final decisions.
+codewords at once. Its posteriors and decisions are indexed by codeword symbol first
+(64 col + v) and codeword last, so the 18 edges of a layer gather their posteriors
+for all 64 checks and every codeword in one step and scatter the new ones back in
+one step. Because a column appears at most once in a row, the scatter never writes a
+symbol twice. ``ems.decode`` also splits a large batch over worker processes. The
+input is the table value t of every codeword bit, that is, the LLR table entry of the
+bit's region, and the result holds the outcome, the iteration count, the
+corrected-symbol count and the final decisions.
 
-The elementary check node sorts its 36 sums by (LLR, symbol) and keeps the first six
-distinct symbols. The first occurrence of a symbol in that order is its merged value,
-so this is exactly ``select`` of the merged vector, ties included.
+The posterior array starts out as the expanded channel list of every symbol, which is
+exactly what the first touch of a column reads in iteration 1. The check node then
+runs on a whole layer. Step k of the forward recursion and step d - 1 - k of the
+backward recursion go into one ECN call, so a check of degree d costs d - 2 calls in
+sequence, and all d - 2 merges follow as a single call. The ECN merges by symbol
+directly. Row i of the 6 x 6 sums holds 6 distinct symbols (a_i xor b_j), so it is
+gathered from, compared with and scattered into a 16-entry vector in one round, six
+rounds in all, and ``select`` of that vector gives the result, ties included.
+Symbols that no sum reaches stay absent. They can never be selected, because two
+lists of distinct symbols always give at least six distinct sums.
+
+Every generator spends about 7 s of CPU time at start-up while galois compiles its
+kernels, and most cases need little more. The searched cases cost the most, because
+every candidate is decoded. On a loaded machine ``soft_steps_default`` took about 20 s
+and ``latency`` about 36 s of CPU time, and ``worn_latency``, which decodes about 2,900
+candidates (some 6,200 codeword iterations), took 4 minutes.
 
 The unit testbenches use the scalar functions, which take and return plain lists:
 
@@ -272,7 +288,8 @@ case                     contents                                               
                          them failing, so the same-row hazard is crossed twice
 ``soft_steps_default``   9 jobs with last step 2, ending at step 0, successes at     32,000
                          steps 1 and 2, FAIL packets at step 2
-``soft_steps_worn``      the same on the worn profile in slot 1                      --
+``soft_steps_worn``      the same on the worn profile in slot 1, searched from 7.8   43,600
+                         to 12.8 dB with tables taken at 9.6 dB
 ``soft_steps_erasure``   last step 1 with step-1 table (24, 0, 0, -24), so both      12,400
                          middle regions are erasures, successes and failures
 ``worn_latency``         16 worn-profile codewords, 1 to 7 iterations and            28,300
@@ -291,13 +308,19 @@ the request. The block then keeps only a few jobs in flight.
 Tests
 -----
 
-``make test-model`` runs the pytest suite in about half a minute. It compares the GF
+``make test-model`` runs the pytest suite in about a minute. It compares the GF
 tables of ``rtl/pkg/vy_gf_pkg.sv`` with galois, checks both profiles (column counts,
 position rules, no 4-cycle, invertible parity part, encoder output), runs the stall
 algorithm on the shipped profiles and on a profile whose even and odd columns are split
-over alternate rows, and checks the ECN invariants against a plain Python version in
-``tests/scalar_ref.py``. The same file holds a separate scalar decoder that the
-vectorized one must match bit for bit on a noisy codeword.
+over alternate rows, and checks the batched decoder against ``tests/scalar_ref.py``, a
+plain Python version written separately. The ECN and check-node comparisons run on
+batches of random lists with values in three ranges: 0 to 3 (so many sums tie), 0 to
+63, and 30 to 63 (so most sums saturate at 63), with degrees 2 to 18. The scalar
+decoder must agree bit for bit on noisy codewords of both profiles, with tied tables
+and gammas of 0, with a saturating table (31, -32) and gamma_ch 40, and on a step-1
+read. Two more tests check that a codeword decodes the same alone or in a batch with
+others that stop at other iterations, and that the batched syndrome agrees with H
+times c computed by galois.
 
 Accuracy
 --------
@@ -306,30 +329,60 @@ Accuracy
 EMS with the same n_m = 6. Both decoders see the same step-2 reads of the default
 profile on the lower page (seven strobes at the default offsets, ``ITER_MAX`` 10). The
 fixed-point decoder uses the channel's step-2 table at 4 units per nat with both gammas
-at 8, and the floating-point decoder the exact region LLRs with both offsets at 2 nats.
-A frame error is a decode whose payload differs from the sent one. The SNR at a frame
-error rate of 1e-2 is interpolated linearly in log FER between neighbouring points,
-and the target is a gap of at most 0.2 dB. The study is not part of CI. With 2,000
-codewords per point it was measured in two runs on 8 workers (about 23 and 39 minutes
-on a loaded machine)::
+at 8, the reset values. The floating-point decoder uses the exact region LLRs and
+offsets of its own, chosen by a sweep. A frame error is a decode whose payload differs
+from the sent one.
 
-    python3 dv/model/accuracy.py --snr 10.0 10.2 10.4 10.6
-    python3 dv/model/accuracy.py --snr 9.6 9.8 --seed 2027
+The sweep runs the floating-point decoder at 10.0 dB, the SNR point nearest FER 1e-2,
+on 1,000 codewords of one fixed seed, so every pair of offsets decodes the same reads.
+A coarse grid of 0.5, 1, 2 and 3 nats for each gamma is followed by a fine grid in
+steps of 0.25 nats around the best coarse pair. The pair with the fewest frame errors
+wins, and ties go to the smaller offsets. The curves then use 2,000 codewords per
+point from another seed. The SNR at a frame error rate of 1e-2 is interpolated
+linearly in log FER between neighbouring points, and the target is a gap of at most
+0.2 dB. ``make accuracy`` runs the whole study on ``ACCURACY_CORES`` worker processes
+(4 by default) and writes the results to ``build/accuracy/accuracy.json``. It is not
+part of CI. The run below took 35 minutes on 4 workers on a loaded machine.
+
+Frame errors of the sweep, out of 1,000 codewords at 10.0 dB (gamma_ch down,
+gamma_c2v across, in nats):
+
+========  ====  ====  ====  ====
+coarse    0.5   1     2     3
+========  ====  ====  ====  ====
+0.5       13    11    16    113
+1         12    10    16    112
+2         11    8     13    80
+3         10    9     12    93
+========  ====  ====  ====  ====
+
+========  ====  ====  ====
+fine      0.75  1     1.25
+========  ====  ====  ====
+1.75      10    11    10
+2         12    8     8
+2.25      10    9     10
+========  ====  ====  ====
+
+The best pair is gamma_ch = 2 and gamma_c2v = 1 nats. Only gamma_c2v = 3 is clearly
+worse. The other pairs lie within a few frame errors of each other, which is about the
+statistical spread of a count near 10, so the sweep finds a good pair rather than
+proving an optimum.
 
 ========  ================================  =========  =========
 SNR (dB)  step-2 table                      FER fixed  FER float
 ========  ================================  =========  =========
-9.6       27, 11, 7, 2, -2, -7, -11, -27    0.0875     0.0875
-9.8       28, 12, 7, 2, -2, -7, -12, -28    0.0250     0.0245
-10.0      29, 12, 7, 2, -2, -7, -12, -29    0.0080     0.0105
-10.2      29, 13, 8, 3, -3, -8, -13, -29    0.0065     0.0055
-10.4      30, 14, 8, 3, -3, -8, -14, -30    0.0030     0.0025
-10.6      31, 14, 8, 3, -3, -8, -14, -31    0.0030     0.0015
+9.6       27, 11, 7, 2, -2, -7, -11, -27    0.0825     0.0370
+9.8       28, 12, 7, 2, -2, -7, -12, -28    0.0355     0.0250
+10.0      29, 12, 7, 2, -2, -7, -12, -29    0.0130     0.0105
+10.2      29, 13, 8, 3, -3, -8, -13, -29    0.0055     0.0040
+10.4      30, 14, 8, 3, -3, -8, -14, -30    0.0065     0.0075
 ========  ================================  =========  =========
 
-FER 1e-2 is reached at 9.96 dB by the fixed-point decoder and at 10.02 dB by the
-floating-point one, a gap of -0.05 dB, well within the 0.2 dB target. With about 20
-frame errors per point near 1e-2 the statistical spread of each crossing is roughly
-0.1 dB, so the two decoders are equal within what this run can resolve. Below 1e-2
-the curves flatten near 3e-3, which 2,000 codewords cannot separate from an error
-floor.
+FER 1e-2 is reached at 10.06 dB by the fixed-point decoder and at 10.01 dB by the
+floating-point one at its best offsets, a gap of 0.05 dB, within the 0.2 dB target.
+With 20 to 30 frame errors per point near 1e-2 the spread of each crossing is roughly
+0.1 dB. Further from the target the gap is larger. At 9.6 dB the fixed-point decoder
+fails more than twice as often, and its curve reaches 3.5e-2 about 0.2 dB later than
+the floating-point one. Below 1e-2 both curves flatten near 5e-3, which 2,000
+codewords cannot separate from an error floor.
