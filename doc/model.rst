@@ -308,7 +308,7 @@ the request. The block then keeps only a few jobs in flight.
 Tests
 -----
 
-``make test-model`` runs the pytest suite in about a minute. It compares the GF
+``make test-model`` runs the pytest suite in about half a minute. It compares the GF
 tables of ``rtl/pkg/vy_gf_pkg.sv`` with galois, checks both profiles (column counts,
 position rules, no 4-cycle, invertible parity part, encoder output), runs the stall
 algorithm on the shipped profiles and on a profile whose even and odd columns are split

@@ -34,6 +34,7 @@ OUT_FAIL = 1
 
 NUM_TAGS = 32
 SEARCH_BATCH = 32
+SEARCH_BATCH_MAX = 256
 SEARCH_LIMIT = 4096
 
 CASE_DEFAULTS = {
@@ -274,14 +275,20 @@ class Case:
         density = self.spec["payload_density"]
         open_items = list(searches)
         index = 0
+        size = SEARCH_BATCH
+
+        # A long search gets larger batches, which the decoder runs more efficiently.
+        # Candidates are still matched in stream order, so the batch size never
+        # changes which candidate a job gets.
         while open_items:
             if index >= SEARCH_LIMIT:
                 missing = [item for _, item in open_items]
                 raise RuntimeError(f"{self.name}: no candidate found for {missing}")
-            numbers = range(index, index + SEARCH_BATCH)
+            numbers = range(index, min(index + size, SEARCH_LIMIT))
             batch = self._make_many([np.random.default_rng([self.seed, 2, n]) for n in numbers],
                                     [ladder[n % len(ladder)] for n in numbers], density, "search")
-            index += SEARCH_BATCH
+            index = numbers.stop
+            size = min(2 * size, SEARCH_BATCH_MAX)
             res = self._decode(batch)
             ends = None
             if any(item["kind"] == "step" for _, item in open_items):
