@@ -48,11 +48,11 @@ rounds in all, and ``select`` of that vector gives the result, ties included.
 Symbols that no sum reaches stay absent. They can never be selected, because two
 lists of distinct symbols always give at least six distinct sums.
 
-Every generator spends about 7 s of CPU time at start-up while galois compiles its
-kernels, and most cases need little more. The searched cases cost the most, because
-every candidate is decoded. On a loaded machine ``soft_steps_default`` took about 20 s
-and ``latency`` about 36 s of CPU time, and ``worn_latency``, which decodes about 2,900
-candidates (some 6,200 codeword iterations), took 4 minutes.
+Every generator spends about 6 s of CPU time at start-up while galois compiles its
+kernels, and most cases need 6 to 20 s in all. The searched cases cost the most,
+because every candidate is decoded. ``latency`` takes about 30 s of CPU time, and
+``worn_latency``, which decodes about 2,900 candidates (some 6,200 codeword
+iterations), about 2 minutes.
 
 The unit testbenches use the scalar functions, which take and return plain lists:
 
