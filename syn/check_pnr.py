@@ -20,9 +20,13 @@ def main(build, design):
     violations = len(re.findall(r"^\s*violation type", drc.read_text(), re.M))
     text = sta.read_text()
     slacks = {}
-    for corner, check, value in re.findall(
-            r"^VY_CORNER (\w+) (setup|hold)\s*\n\s*worst slack (?:max|min) (-?[\d.]+)", text, re.M):
-        slacks[(corner, check)] = float(value)
+    for block in re.split(r"^VY_CORNER ", text, flags=re.M)[1:]:
+        head, _, body = block.partition("\n")
+        corner, check = head.split()
+        groups = re.findall(r"^(\w+)\s+(-?[\d.]+)$", body.split("VY_")[0], re.M)
+        if not groups:
+            fail(f"no slack for {check} at {corner} in {sta}")
+        slacks[(corner, check)] = min(float(value) for _, value in groups)
     for corner in ("WC", "BC"):
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:

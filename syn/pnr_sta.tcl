@@ -13,9 +13,9 @@ set_propagated_clock [all_clocks]
 
 foreach corner $::env(CORNERS) {
   puts "VY_CORNER $corner setup"
-  report_worst_slack -max -corner $corner -digits 1
+  report_checks -corner $corner -path_delay max -format slack_only -digits 1
   puts "VY_CORNER $corner hold"
-  report_worst_slack -min -corner $corner -digits 1
+  report_checks -corner $corner -path_delay min -format slack_only -digits 1
 }
 
 set unrouted 0
