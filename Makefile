@@ -6,7 +6,7 @@ TOP      := vy_nbldpc
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint elab test test-model test-cnp test-top synth mutants accuracy clean
+.PHONY: all lint elab test test-model test-cnp test-top soak synth mutants accuracy clean
 
 all: lint elab test
 
@@ -32,6 +32,12 @@ test-cnp:
 
 test-top:
 	$(PYTHON) dv/tb/run_top.py
+
+# Job-flow cases on more seeds than make test runs
+SOAK_CASES := $(basename $(notdir $(wildcard dv/tests/cases/soak/*.json)))
+
+soak:
+	$(PYTHON) dv/tb/run_top.py --build $(BUILD) $(addprefix soak/,$(SOAK_CASES))
 
 # Slow-corner libraries of the standard cells and the memory macros
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM

@@ -85,6 +85,79 @@ a response, two events on one counter in one cycle, and a job creation in the sa
 cycle as a write to its profile. ``all_tags`` does not hold all 32 jobs live at once,
 because the channel model serves a requested read within a few cycles.
 
+Job-flow test
+-------------
+
+The ``flow_*`` cases run constrained-random traffic through the whole block and judge
+it afterwards from a trace of the ports. ``dv/model/gen_flow.py`` draws the jobs of a
+case from its named seed: step-0 arrivals on all 32 tags, on the default profile in
+slot 0 and the worn profile in slot 1, with codewords from the model's encoder and
+channel and pages for steps 0, 1 and 2. It also runs the model's fixed-point decode of
+every read a job can reach, so the expected payloads never come from the design.
+Slots 2 and 3 hold copies of the shipped profiles.
+
+The testbench answers the block as a channel controller would, from seeded choices:
+
+- request-accept delays, with short stalls and long ones (``HOLDREQ``) that let all
+  32 jobs go live and fill the request queue;
+- page and response delays, idle cycles inside pages, and reads served in random order;
+- error responses before the last page of a read (after 0 to n-1 pages) and after it;
+- lost reads, answered only after the job has ended, sometimes with their late pages;
+- aborts by tag and abort-all, rewrites and commits of slots 2 and 3, phases of
+  random output back-pressure and of ready held high;
+- a reset under traffic, followed by an access on every port in the first cycle after
+  it (the new ``CTRL.epoch`` on AW and W, a read on AR, a stale response and a stale
+  page), a reload of the firmware and more traffic.
+
+Every transfer on every port is written to ``trace.txt`` with its cycle. The job-flow
+model (``dv/model/vy_model/jobflow.py``, run by ``dv/model/check_flow.py``) replays it.
+Because the schedule does not depend on the data, the model knows from the cycles at
+the ports when every decode starts and when each of its iteration ends falls, so it
+can tell where an abort or a timer expiry lands. Times are kept as intervals of
+cycles, which are exact until something the specification leaves open lies behind
+them. It checks:
+
+- exactly one packet per job, and none for a job that a reset removed;
+- outcome, step, iterations, corrected count and payload bit for bit against the
+  model's decode of that job's pages, and SUCCESS only where H times the model's full
+  decision is zero;
+- zero latency deviation on every decode packet whose decode met no wait (exact
+  predicted end decision, no page or core wait, output ready high from the decode start
+  to the status beat);
+- read requests leave oldest first, where a request's age starts when it becomes
+  sendable (its queuing, or the response that closes the previous request of its tag);
+  no request may pass an older one, whatever its tag;
+- request fields, one outstanding request per tag, the epoch of every request;
+- the counters, ``IRQ_STATUS`` and ``STATUS`` at the end and after the reset, and
+  ``PROF_TIMING`` after every commit;
+- every register access gets OKAY, and every port takes its transfer in the first
+  cycle after reset.
+
+Where the specification leaves the outcome free, the model accepts exactly the
+outcomes it allows and follows the one that the job's packet shows:
+
+=============================================  ===========================================
+event                                          accepted outcomes
+=============================================  ===========================================
+abort whose write window covers the decode     ABORTED at the decode's step, or the
+start or an iteration end                      decode's own end when that end finishes
+                                               the job
+abort in the window of the end decision of a   ABORTED at the decode's step or at the next
+decode that would request the next step        step
+timer expiry within two cycles of the last     TIMEOUT, or the read completes
+page
+``READ_TIMEOUT`` near its limit                the frozen cycles are counted both with and
+                                               without the cycles that carry another
+                                               read's page
+page in flight when its job is aborted         dropped or not (``CNT_PAGE_DROP`` is checked
+                                               as a range)
+=============================================  ===========================================
+
+``make test`` runs ``flow_finch`` (aborts, reprofiles, back-pressure, ``READ_TIMEOUT``),
+``flow_grosbeak`` (32 live jobs and a full request queue, ``WAIT_LIMIT``) and
+``flow_linnet`` (reset under traffic, both timers). ``make soak`` runs the cases in
+``dv/tests/cases/soak`` on further seeds.
+
 Invariants
 ----------
 

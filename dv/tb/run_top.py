@@ -11,7 +11,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 CASES = ROOT / "dv" / "tests" / "cases"
 GENERATOR = ROOT / "dv" / "model" / "gen_vectors.py"
-GENERATORS = {"gen_jobs": ROOT / "dv" / "model" / "gen_jobs.py"}
+GENERATORS = {"gen_jobs": ROOT / "dv" / "model" / "gen_jobs.py",
+              "gen_flow": ROOT / "dv" / "model" / "gen_flow.py"}
+CHECKERS = {"check_flow": ROOT / "dv" / "model" / "check_flow.py"}
 
 
 def run(command, timeout, log):
@@ -65,7 +67,7 @@ def run_case(name, binary, args, build_dir):
     case_file = CASES / f"{name}.json"
     vectors = build_dir / "vectors" / name
     logs = build_dir / "logs"
-    logs.mkdir(parents=True, exist_ok=True)
+    (logs / name).parent.mkdir(parents=True, exist_ok=True)
     if not case_file.is_file():
         return False, f"no case file {case_file.relative_to(ROOT)}"
     try:
@@ -96,6 +98,20 @@ def run_case(name, binary, args, build_dir):
                 first_error = line
                 break
         return False, f"{summary or f'exit {code}'}  first: {first_error}"
+
+    # Cases that leave a port trace are judged by their own checker
+    if "checker" in case:
+        checker = CHECKERS.get(case["checker"])
+        if checker is None:
+            return False, f"unknown checker {case['checker']}"
+        command = [sys.executable, str(checker), "--vectors", str(vectors)]
+        code, output, _ = run(command, args.gen_timeout, logs / f"{name}.check.log")
+        verdict = last_line(output, ("PASS ", "FAIL "))
+        if code != 0 or not verdict.startswith("PASS "):
+            first_error = next((line for line in output.splitlines() if "ERROR" in line), "")
+            reason = "timed out" if code is None else verdict or f"exit {code}"
+            return False, f"checker: {reason}  first: {first_error}"
+        summary = f"{summary}; {verdict}"
     return True, f"{summary}  ({seconds:.0f} s)"
 
 

@@ -1,4 +1,6 @@
++incdir+.
 vy_tb_pkg.sv
+vy_flow_pkg.sv
 vy_scoreboard.sv
 vy_latency.sv
 vy_axil_master.sv

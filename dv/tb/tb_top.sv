@@ -53,6 +53,9 @@ module tb_top;
   longint                   watchdog_bound = 0;
   bit                       watching = 0;
 
+  // Job-flow cases
+  `include "tb_flow.svh"
+
   initial clk = 1'b0;
   always #HalfPeriod clk = ~clk;
 
@@ -116,7 +119,7 @@ module tb_top;
   vy_axis_sink u_sink (
       .clk_i   (clk),
       .rst_ni  (rst_n),
-      .tvalid_i(m_axis_tvalid),
+      .tvalid_i(m_axis_tvalid && !vy_flow_pkg::flow_mode),
       .tready_o(m_axis_tready),
       .tdata_i (m_axis_tdata),
       .tlast_i (m_axis_tlast),
@@ -497,6 +500,7 @@ module tb_top;
     @(negedge clk);
 
     run_setup();
+    if (vy_flow_pkg::flow_mode) run_flow();
     watchdog_bound = vy_latency::progress_bound(u_chan.max_gap) + (out_ready_random ? 4000 : 0);
     if (script_mode) watchdog_bound = ScriptBound;
     else u_chan.start();

@@ -2,6 +2,7 @@
 module vy_chan_bfm
   import vy_pkg::*;
   import vy_tb_pkg::*;
+  import vy_flow_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -46,6 +47,7 @@ module vy_chan_bfm
   typedef struct {
     rd_rsp_t rsp;
     longint  due;
+    bit      unblock;
   } response_t;
 
   read_t reads[$];
@@ -70,6 +72,8 @@ module vy_chan_bfm
   int unsigned rng_stream = 0;
   int unsigned rng_request = 0;
   int unsigned rng_response = 0;
+  int unsigned rng_flow = 0;
+  int responses_sent = 0;
   bit started = 0;
   int step0_total = 0;
   int step0_next = 0;
@@ -78,17 +82,25 @@ module vy_chan_bfm
   int beats_sent = 0;
   int max_gap = 0;
 
+  `include "vy_chan_flow.svh"
+
   // A read is "READ tag step profile last_step epoch pages gap" followed by its beats,
   // page after page, one hex line each. The gap counts idle cycles after the previous
   // step-0 read and is ignored for requested reads.
   function automatic void load(int unsigned seed);
     line_t lines[$];
     page_hdr_t header;
-    int count = load_lines("reads.txt", lines);
-    if (count < 0) $fatal(1, "cannot open %s/reads.txt", vector_dir);
+    int count;
     rng_stream   = seed_for(seed, 2);
     rng_request  = seed_for(seed, 3);
     rng_response = seed_for(seed, 4);
+    rng_flow     = seed_for(seed, 6);
+    if (has_file("flow.txt")) begin
+      flow_load();
+      return;
+    end
+    count = load_lines("reads.txt", lines);
+    if (count < 0) $fatal(1, "cannot open %s/reads.txt", vector_dir);
 
     foreach (lines[i]) begin
       if (lines[i][0] == "READ") begin
@@ -285,6 +297,7 @@ module vy_chan_bfm
 
   always @(negedge clk_i) begin
     if (script_mode) rd_req_ready_o = 1'b1;
+    else if (flow_mode && started) rd_req_ready_o = flow_request_ready();
     else if (started) rd_req_ready_o = rnd(rng_request) % 3 == 0;
     #1ps;
     if (!rst_ni) begin
@@ -335,6 +348,11 @@ module vy_chan_bfm
            "read request for tag %0d while its previous request is outstanding", request.tag));
     outstanding[request.tag] = 1'b1;
 
+    if (flow_mode) begin
+      flow_accept(request);
+      return;
+    end
+
     if (script_mode) begin
       seen_request_t seen;
       seen.tag  = int'(request.tag);
@@ -376,22 +394,33 @@ module vy_chan_bfm
     rd_rsp_o = rd_rsp_t'(rnd(rng_response));
   endtask
 
-  // Read responses
+  // Read responses, each sent once its time has come and in any order
   initial begin : respond
     bit accepted;
+    int pick;
+    response_t response;
     wait (started);
     @(negedge clk_i);
     forever begin
-      if (responses.size() > 0 && cycle >= responses[0].due) begin
+      pick = -1;
+      if (flow_mode) begin
+        foreach (responses[i]) if (pick < 0 && cycle >= responses[i].due) pick = i;
+      end else if (responses.size() > 0 && cycle >= responses[0].due) begin
+        pick = 0;
+      end
+      if (pick >= 0) begin
+        response = responses[pick];
+        responses.delete(pick);
         rd_rsp_valid_o = 1'b1;
-        rd_rsp_o = responses[0].rsp;
+        rd_rsp_o = response.rsp;
         do begin
           #1ps;
           accepted = rd_rsp_ready_i === 1'b1;
           @(negedge clk_i);
         end while (!accepted);
-        outstanding[responses[0].rsp.tag] = 1'b0;
-        void'(responses.pop_front());
+        if (response.rsp.epoch == epoch) outstanding[response.rsp.tag] = 1'b0;
+        if (response.unblock) flow_tag_blocked[response.rsp.tag] = 1'b0;
+        responses_sent++;
         progress();
         rd_rsp_valid_o = 1'b0;
         rd_rsp_o = rd_rsp_t'(rnd(rng_response));

@@ -1,0 +1,799 @@
+"""Job-flow model: replays a port trace of the block and judges every job against
+the interface and the schedule of the specification.
+
+Times are intervals (lo, hi) of cycles. A time is exact when nothing that the
+specification leaves open (the cycle in which a register write takes effect, where an
+abort falls against an iteration end, a channel page freed by an abort) lies behind it.
+Where the outcome is left open, the model lists every outcome the specification allows
+and follows the branch that the job's packet shows.
+"""
+
+import heapq
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import schedule
+from .profiles import Z
+
+SUCCESS, FAIL, ABORTED, TIMEOUT, READ_ERROR, INPUT_ERROR, BAD_PROFILE = range(7)
+OUTCOME_NAMES = ["SUCCESS", "FAIL", "ABORTED", "TIMEOUT", "READ_ERROR", "INPUT_ERROR",
+                 "BAD_PROFILE"]
+PAGES = {0: 1, 1: 3, 2: 7}
+NEVER = 1 << 60
+
+# Slack of a timer expiry against the cycle count, either way
+TIMER_SLACK = 2
+
+COUNTERS = ["page_drop", "rsp_drop", "rsp_late", "decode", "proto_err", "timeout"]
+
+
+def span(lo, hi=None):
+    return (lo, lo if hi is None else hi)
+
+
+def hull(*times):
+    return (min(t[0] for t in times), max(t[1] for t in times))
+
+
+def tmax(a, b):
+    return (max(a[0], b[0]), max(a[1], b[1]))
+
+
+def shift(t, k):
+    return (t[0] + k, t[1] + k)
+
+
+def header_fields(word):
+    return dict(tag=word & 0x1F, step=(word >> 5) & 3, strobe=(word >> 7) & 7,
+                profile=(word >> 10) & 3, last_step=(word >> 12) & 3, epoch=(word >> 14) & 0xF)
+
+
+def status_fields(word):
+    known = (0x1F | 0x7 << 8 | 0x3 << 12 | 0x3F << 16 | 0xFFF << 32 | 0x3 << 48)
+    return dict(tag=word & 0x1F, outcome=(word >> 8) & 7, step=(word >> 12) & 3,
+                iterations=(word >> 16) & 0x3F, corrected=(word >> 32) & 0xFFF,
+                profile=(word >> 48) & 3, reserved=word & ~known)
+
+
+@dataclass
+class Page:
+    first: int
+    last: int
+    beats: int
+    hdr: dict
+    job: int
+
+
+@dataclass
+class Packet:
+    presented: int
+    accepted: int
+    payload: list
+    status: dict
+    word: int
+    job: object = None
+
+
+@dataclass
+class Request:
+    cycle: int
+    tag: int
+    step: int
+    epoch: int
+    offset: int
+    job: object = None
+
+
+@dataclass
+class Job:
+    plan: int
+    tag: int
+    slot: int
+    last_step: int
+    created: int
+    epoch: int
+    era: int
+    packet: Packet = None
+    end: int = NEVER
+    pages: dict = field(default_factory=dict)
+    requests: dict = field(default_factory=dict)
+    responses: list = field(default_factory=list)
+    allowed: list = field(default_factory=list)
+    notes: list = field(default_factory=list)
+    decode_steps: list = field(default_factory=list)
+    queued: dict = field(default_factory=dict)
+
+
+class Counter:
+    """Events of one counter, each at an interval of cycles."""
+
+    def __init__(self):
+        self.events = []
+
+    def add(self, when, maybe=False):
+        self.events.append((when, maybe))
+
+    def bounds(self, since, at):
+        """Smallest and largest count a read in the interval at can return, for
+        events after the reset in the interval since."""
+        lo = hi = 0
+        for (first, last), maybe in self.events:
+            if last < since[0] or first > at[1]:
+                continue
+            hi += 1
+            if not maybe and first >= since[1] and last < at[0]:
+                lo += 1
+        return lo, hi
+
+
+class FlowModel:
+    def __init__(self, config, decisions, profiles, regs):
+        self.cfg = config
+        self.decisions = decisions
+        self.profiles = profiles
+        self.reg = regs
+        self.timing = {int(s): schedule.profile_timing(p) for s, p in profiles.items()}
+        self.errors = []
+        self.notes = []
+        self.counters = {name: Counter() for name in COUNTERS}
+        self.checked_latency = 0
+        self.deviations = 0
+        self.outcomes = {}
+
+    def error(self, text):
+        self.errors.append(text)
+
+    # Trace parsing
+
+    def load_trace(self, lines):
+        self.pages, self.packets, self.requests, self.responses = [], [], [], []
+        self.writes, self.reads, self.resets = [], [], []
+        self.in_ready, self.out_ready = [], []
+        self.fates = {}
+        self.end = None
+        self.reset_end = []
+        presented_job = None
+        open_page = None
+        payload = []
+        presented = None
+        aw, wd, ar = [], [], []
+        for number, line in enumerate(lines, 1):
+            f = line.split()
+            if not f:
+                continue
+            kind, cycle = f[0], int(f[1])
+            if kind == "P":
+                presented_job = int(f[2])
+            elif kind == "IB":
+                open_page = Page(cycle, None, 0, header_fields(int(f[2], 16)), presented_job)
+            elif kind == "IE":
+                if open_page is None:
+                    self.error(f"trace line {number}: page end without a first beat")
+                    continue
+                open_page.last = cycle
+                open_page.beats = int(f[3])
+                self.pages.append(open_page)
+                open_page = None
+            elif kind == "OV":
+                presented = cycle
+            elif kind == "OB":
+                payload.append(int(f[2], 16))
+            elif kind == "OS":
+                word = int(f[2], 16)
+                self.packets.append(Packet(presented, cycle, payload, status_fields(word), word))
+                payload, presented = [], None
+            elif kind == "Q":
+                self.requests.append(Request(cycle, int(f[2]), int(f[3]), int(f[4]), int(f[5], 16)))
+            elif kind == "A":
+                self.responses.append(dict(cycle=cycle, tag=int(f[2]), error=int(f[3]), epoch=int(f[4])))
+            elif kind == "F":
+                self.fates[(int(f[2]), int(f[3]), cycle)] = int(f[5])
+            elif kind == "AW":
+                aw.append((cycle, int(f[2], 16)))
+            elif kind == "WD":
+                wd.append((cycle, int(f[2], 16)))
+            elif kind == "B":
+                (ca, addr), (cw, data) = aw.pop(0), wd.pop(0)
+                self.writes.append(dict(addr=addr, data=data, aw=ca, w=cw, b=cycle, resp=int(f[2])))
+            elif kind == "AR":
+                ar.append((cycle, int(f[2], 16)))
+            elif kind == "RD":
+                ca, addr = ar.pop(0)
+                self.reads.append(dict(addr=addr, ar=ca, r=cycle, data=int(f[2], 16), resp=int(f[3])))
+            elif kind == "X":
+                if int(f[2]) == 0:
+                    self.resets.append(cycle)
+                    open_page, payload, presented = None, [], None
+            elif kind == "RESET_END":
+                self.reset_end.append(cycle)
+            elif kind == "IR":
+                self.in_ready.append((cycle, int(f[2])))
+            elif kind == "OR":
+                self.out_ready.append((cycle, int(f[2])))
+            elif kind == "END":
+                self.end = cycle
+        if self.end is None:
+            self.error("trace has no END line, the run did not finish")
+        # The first reset is the one that starts the run
+        self.start_reset = self.resets[0] if self.resets else 0
+        self.resets = [c for c in self.resets if c > self.start_reset]
+        self.ready_prefix(self.in_ready, "in")
+        self.ready_prefix(self.out_ready, "out")
+
+    def ready_prefix(self, changes, name):
+        """Level of a ready signal per cycle, as a prefix count of high cycles."""
+        last = self.end or (changes[-1][0] + 1 if changes else 1)
+        level = np.zeros(last + 2, dtype=np.int8)
+        for (cycle, value), nxt in zip(changes, changes[1:] + [(last + 1, None)]):
+            level[cycle:nxt[0]] = value
+        setattr(self, f"{name}_high", np.concatenate([[0], np.cumsum(level)]))
+
+    def high_cycles(self, name, lo, hi):
+        prefix = getattr(self, f"{name}_high")
+        lo = max(0, min(lo, len(prefix) - 1))
+        hi = max(0, min(hi, len(prefix) - 1))
+        return int(prefix[hi] - prefix[lo]) if hi > lo else 0
+
+    # Register side
+
+    def era_of(self, cycle):
+        return sum(1 for r in self.resets if r <= cycle)
+
+    def register_events(self):
+        reg = self.reg
+        self.aborts = []
+        self.epochs = [(0, self.cfg["epoch"])]
+        for w in self.writes:
+            when = (max(w["aw"], w["w"]), w["b"])
+            if w["resp"] != 0:
+                self.error(f"write 0x{w['data']:08x} to 0x{w['addr']:04x} at cycle {w['b']} "
+                           f"got response {w['resp']}, expected OKAY")
+            if w["addr"] == reg["REG_ABORT"]:
+                every = bool(w["data"] & reg["ABORT_ALL"])
+                self.aborts.append(dict(when=when, tag=None if every else w["data"] & 0x1F))
+            elif w["addr"] == reg["REG_CTRL"]:
+                self.epochs.append((w["b"], (w["data"] & reg["CTRL_EPOCH_MASK"]) >> reg["CTRL_EPOCH_SHIFT"]))
+        self.epochs.sort()
+
+    def epoch_at(self, cycle):
+        current = self.epochs[0][1]
+        for when, value in self.epochs:
+            if when <= cycle:
+                current = value
+        return current
+
+    # Jobs and packets
+
+    def build_jobs(self):
+        plan = self.cfg["jobs"]
+        self.jobs = []
+        live = {}
+        packets = sorted(self.packets, key=lambda p: p.accepted)
+        events = [(p.first, 0, p) for p in self.pages] + [(p.accepted, 1, p) for p in packets]
+        events += [(r, 2, None) for r in self.resets]
+        self.stale_pages = []
+        for cycle, kind, item in sorted(events, key=lambda e: (e[0], e[1])):
+            if kind == 2:
+                live = {}
+                continue
+            if kind == 1:
+                job = live.pop(item.status["tag"], None)
+                if job is None:
+                    self.error(f"packet with no live job at cycle {cycle}: {self.describe_status(item.status)}")
+                    continue
+                job.packet = item
+                job.end = item.accepted
+                item.job = job
+                continue
+            page = item
+            hdr = page.hdr
+            epoch = self.epoch_at(page.first)
+            if hdr["epoch"] != epoch:
+                self.counters["page_drop"].add((page.first, page.last))
+                self.stale_pages.append(page)
+                continue
+            if hdr["step"] != 0:
+                job = live.get(hdr["tag"])
+                if job is None:
+                    self.counters["page_drop"].add((page.first, page.last))
+                    continue
+                job.pages.setdefault(hdr["step"], []).append(page)
+                continue
+            if hdr["tag"] in live:
+                self.counters["proto_err"].add((page.first, page.last))
+                self.counters["page_drop"].add((page.first, page.last), maybe=True)
+                self.notes.append(f"step-0 page for live tag {hdr['tag']} at cycle {page.first}")
+                continue
+            if page.job is None or page.job < 0 or page.job >= len(plan):
+                self.error(f"step-0 page at cycle {page.first} has no job of the plan")
+                continue
+            p = plan[page.job]
+            job = Job(page.job, hdr["tag"], hdr["profile"], hdr["last_step"], page.first, epoch,
+                      self.era_of(page.first))
+            if (p["tag"], p["slot"], p["last_step"]) != (job.tag, job.slot, job.last_step):
+                self.error(f"page header at cycle {page.first} does not match job {page.job} of the plan")
+            job.pages[0] = [page]
+            live[job.tag] = job
+            self.jobs.append(job)
+        for tag, job in live.items():
+            self.error(f"job {job.plan} (tag {tag}, created at cycle {job.created}) never got a packet")
+
+        # Requests belong to the latest job of their tag created before them
+        by_tag = {}
+        for job in self.jobs:
+            by_tag.setdefault(job.tag, []).append(job)
+        for req in self.requests:
+            owner = None
+            for job in by_tag.get(req.tag, []):
+                if job.created < req.cycle and job.era == self.era_of(req.cycle):
+                    owner = job
+            if owner is None:
+                self.error(f"read request for tag {req.tag} step {req.step} at cycle {req.cycle} has no job")
+                continue
+            if req.step in owner.requests:
+                self.error(f"second read request for tag {req.tag} step {req.step} at cycle {req.cycle}")
+            owner.requests[req.step] = req
+            req.job = owner
+            self.check_request_fields(req)
+
+    def check_request_fields(self, req):
+        epoch = self.epoch_at(req.cycle)
+        offsets = self.cfg["offsets"][str(req.step)] if req.step in (1, 2) else []
+        want = 0
+        for k, value in enumerate(offsets):
+            want |= (value & 0xFF) << (8 * k)
+        if req.step not in (1, 2):
+            self.error(f"read request for tag {req.tag} with step {req.step} at cycle {req.cycle}")
+        if req.epoch != epoch:
+            self.error(f"read request for tag {req.tag} at cycle {req.cycle} has epoch {req.epoch}, CTRL has {epoch}")
+        if req.offset != want:
+            self.error(f"read request for tag {req.tag} step {req.step} at cycle {req.cycle}: "
+                       f"offsets 0x{req.offset:014x}, expected 0x{want:014x}")
+
+    def describe_status(self, s):
+        name = OUTCOME_NAMES[s["outcome"]] if s["outcome"] < len(OUTCOME_NAMES) else str(s["outcome"])
+        return (f"tag {s['tag']} {name} step {s['step']} iterations {s['iterations']} "
+                f"corrected {s['corrected']} profile {s['profile']}")
+
+    # Responses, seen from the block: outstanding requests close on a response of
+    # their epoch
+
+    def response_events(self):
+        outstanding = {}
+        self.closed = {}
+        events = [(r.cycle, 0, r) for r in self.requests] + [(a["cycle"], 1, a) for a in self.responses]
+        events += [(r, -1, None) for r in self.resets]
+        for cycle, kind, item in sorted(events, key=lambda e: (e[0], e[1])):
+            if kind == -1:
+                outstanding = {}
+            elif kind == 0:
+                if item.tag in outstanding:
+                    self.error(f"read request for tag {item.tag} at cycle {cycle} while the previous one is outstanding")
+                outstanding[item.tag] = item
+            else:
+                req = outstanding.get(item["tag"])
+                if req is None or req.epoch != item["epoch"]:
+                    self.counters["rsp_drop"].add((cycle, cycle))
+                    continue
+                del outstanding[item["tag"]]
+                self.closed[id(req)] = item
+                if req.job is not None:
+                    req.job.responses.append((req.step, item))
+
+    # Decode timeline
+
+    def run(self):
+        self.register_events()
+        self.build_jobs()
+        self.response_events()
+        self.timeline()
+        self.check_packets()
+        self.check_order()
+        self.check_readback()
+        self.check_reset_ports()
+
+    def aborts_for(self, job, after):
+        """Abort windows that may hit the job from cycle after on."""
+        found = []
+        for a in self.aborts:
+            if a["tag"] is not None and a["tag"] != job.tag:
+                continue
+            lo, hi = a["when"]
+            if hi < after or lo > job.end or lo < job.created:
+                continue
+            if self.era_of(lo) != job.era:
+                continue
+            found.append(a["when"])
+        return sorted(found)
+
+    def timeline(self):
+        """Decodes in order of read completion, with the core and both channel pages."""
+        self.core_free = {}
+        self.page_free = {}
+        self.last_packet = {}
+        queue = []
+        for job in self.jobs:
+            page = job.pages[0][0]
+            if page.beats != 72:
+                self.error(f"job {job.plan}: step-0 page of {page.beats} beats accepted")
+            heapq.heappush(queue, (page.last, job.plan, 0, id(job), job))
+        while queue:
+            e, _, step, _, job = heapq.heappop(queue)
+            after = job.created if step == 0 else job.queued[step][0]
+            following = self.decode(job, step, e, after)
+            if following is not None:
+                heapq.heappush(queue, (following, job.plan, step + 1, id(job), job))
+
+    def era_state(self, era):
+        if era not in self.core_free:
+            self.core_free[era] = (-NEVER, -NEVER)
+            self.page_free[era] = [(-NEVER, -NEVER), (-NEVER, -NEVER)]
+            self.last_packet[era] = None
+        return era
+
+    def decode(self, job, step, e, after):
+        """One decode of the job from the read that completed at e. Aborts from cycle
+        after on are not yet accounted. Returns the cycle at which the job's next read
+        completes, or None when the job ends."""
+        era = self.era_state(job.era)
+        t = self.timing[job.slot]
+        res = self.cfg["jobs"][job.plan]["decodes"].get(str(step))
+        if res is None:
+            self.error(f"job {job.plan}: decode at step {step}, which the model never reaches")
+            return None
+        pages = self.page_free[era]
+        which = 0 if pages[0][1] <= pages[1][1] else 1
+        free = pages[which]
+        ready = shift(tmax(span(e), free), t.t_conv)
+        start = tmax(ready, shift(self.core_free[era], 1))
+        iterations = res["iterations"]
+
+        def end_of(i):
+            return shift(start, t.t_head + i * t.t_iter + t.t_tail - 2)
+
+        natural = end_of(iterations)
+        if res["success"]:
+            finish = SUCCESS
+        elif step == job.last_step:
+            finish = FAIL
+        else:
+            finish = None
+        seen = job.packet.status if job.packet else None
+        hits = [w for w in self.aborts_for(job, after) if w[0] <= natural[1]]
+
+        if hits:
+            first = hits[0]
+            allowed, ends, before_start = [], [], False
+            if first[0] <= start[1]:
+                allowed.append((ABORTED, step, None))
+                before_start = True
+            stopped = False
+            if first[1] >= start[0]:
+                for i in range(1, iterations + 1):
+                    yi = end_of(i)
+                    if yi[1] < first[0]:
+                        continue
+                    allowed.append((finish, step, res) if i == iterations and finish is not None
+                                   else (ABORTED, step, None))
+                    ends.append(yi)
+                    if yi[0] > first[1]:
+                        stopped = True
+                        break
+            if not stopped and finish is None and first[1] >= natural[0]:
+                allowed.append((ABORTED, step + 1, None))
+            if not stopped and finish is not None and first[1] >= natural[0]:
+                allowed.append((finish, step, res))
+            natural_end = seen and ((seen["outcome"] in (SUCCESS, FAIL) and seen["step"] == step)
+                                    or (finish is None and seen["step"] > step))
+            if not natural_end:
+                job.allowed = allowed
+                y = hull(*ends) if ends else None
+                if before_start:
+                    self.counters["decode"].add(start, maybe=True)
+                    base = self.core_free[era]
+                    y = hull(base, y) if y else base
+                    pages[which] = hull(span(first[0]), ready)
+                else:
+                    self.counters["decode"].add(start)
+                    pages[which] = y
+                self.core_free[era] = y
+                job.decode_steps.append((step, start, y, False))
+                return None
+            if finish is not None:
+                self.finish_decode(job, step, res, e, start, natural, free, ready, which, allowed)
+                return None
+
+        elif finish is not None:
+            self.finish_decode(job, step, res, e, start, natural, free, ready, which,
+                               [(finish, step, res)])
+            return None
+
+        # A failed decode below the last step queues a request for the next step
+        self.counters["decode"].add(start)
+        pages[which] = natural
+        self.core_free[era] = natural
+        job.decode_steps.append((step, start, natural, False))
+        return self.wait_read(job, step + 1, natural)
+
+    def finish_decode(self, job, step, res, e, start, natural, free, ready, which, allowed):
+        era = job.era
+        pages = self.page_free[era]
+        self.counters["decode"].add(start)
+        job.allowed = allowed
+        y = natural
+        packet = job.packet
+        if packet is not None and packet.status["outcome"] in (SUCCESS, FAIL) and packet.presented is not None:
+            seen_y = packet.presented - 2
+            if seen_y < natural[0]:
+                self.error(f"job {job.plan} (tag {job.tag}) step {step}: first payload beat at cycle "
+                           f"{packet.presented}, before the earliest end decision {natural[0]} plus 2")
+            previous = self.last_packet[era]
+            quiet = (natural[0] == natural[1] and free[1] <= e
+                     and self.core_free[era][1] + 1 <= ready[0]
+                     and (previous is None or previous < natural[0])
+                     and self.high_cycles("out", start[0], packet.accepted + 1)
+                     == packet.accepted + 1 - start[0])
+            if quiet:
+                self.checked_latency += 1
+                if seen_y != natural[0]:
+                    self.deviations += 1
+                    self.error(f"job {job.plan} (tag {job.tag}) step {step}: first output beat at cycle "
+                               f"{packet.presented}, the formula gives {natural[0] + 2} (deviation "
+                               f"{seen_y - natural[0]}), last input beat {e}, decode start {start[0]}, "
+                               f"{res['iterations']} iterations")
+            y = (natural[0], max(natural[0], seen_y))
+            self.last_packet[era] = packet.accepted
+        pages[which] = y
+        self.core_free[era] = y
+        job.decode_steps.append((step, start, y, True))
+
+    def wait_read(self, job, step, queued):
+        """The job waits for the read of the step, requested at the interval queued.
+        Returns the cycle the read completes, or None when the job ends first."""
+        job.queued[step] = queued
+        count = PAGES[step]
+        pages = job.pages.get(step, [])
+        seen = job.packet.status if job.packet else None
+        complete = pages[count - 1].last if len(pages) >= count else None
+        for k, page in enumerate(pages[:count]):
+            if page.hdr["strobe"] != k or page.beats != 72:
+                self.error(f"job {job.plan}: page {k} of the step-{step} read is strobe "
+                           f"{page.hdr['strobe']} with {page.beats} beats")
+        for extra in pages[count:]:
+            self.counters["page_drop"].add((extra.first, extra.last))
+        if job.requests.get(step) is None and pages:
+            self.error(f"job {job.plan}: step-{step} pages accepted without a read request")
+
+        # Events that can end the wait
+        ends = [(w, ABORTED) for w in self.aborts_for(job, queued[0])]
+        for s, rsp in job.responses:
+            if s == step and rsp["error"]:
+                ends.append(((rsp["cycle"], rsp["cycle"]), READ_ERROR))
+        if self.cfg.get("wait_limit"):
+            ends.append((shift(queued, self.cfg["wait_limit"]), TIMEOUT))
+        if self.cfg.get("read_timeout"):
+            ends.append((self.read_timer_expiry(queued, self.cfg["read_timeout"], job, step), TIMEOUT))
+        ends.sort(key=lambda x: x[0])
+        allowed = []
+        certain = False
+        for when, outcome in ends:
+            slack = TIMER_SLACK if outcome == TIMEOUT else 0
+            if complete is not None and when[0] - slack > complete:
+                break
+            allowed.append((outcome, step, None))
+            if complete is None or when[1] + slack < complete:
+                certain = True
+                break
+        ended = seen is not None and seen["step"] == step and seen["outcome"] in (ABORTED, TIMEOUT, READ_ERROR) \
+            and (seen["outcome"], step, None) in allowed
+        if complete is not None and not certain and not ended:
+            self.late_responses(job, step, complete, maybe=False)
+            return complete
+        job.allowed = allowed
+        if not allowed:
+            self.error(f"job {job.plan} (tag {job.tag}): waits for its step-{step} read, which never "
+                       f"completes, and nothing ends the wait")
+        window = hull(*(when for when, _ in ends[:len(allowed)])) if allowed else (NEVER, NEVER)
+        for page in pages[:count]:
+            if page.first > window[1]:
+                self.counters["page_drop"].add((page.first, page.last))
+            elif page.last >= window[0]:
+                self.counters["page_drop"].add((page.first, page.last), maybe=True)
+        if complete is not None:
+            self.late_responses(job, step, complete, maybe=True)
+        return None
+
+    def late_responses(self, job, step, complete, maybe):
+        for s, rsp in job.responses:
+            if s == step and rsp["error"] and rsp["cycle"] > complete:
+                self.counters["rsp_late"].add((rsp["cycle"], rsp["cycle"]), maybe=maybe)
+
+    def read_timer_expiry(self, queued, limit, job, step):
+        """READ_TIMEOUT counts cycles with the input ready and no page of another read
+        on it. The second condition is read both ways, so the expiry is an interval."""
+        def expiry(start, exclude_pages):
+            count = 0
+            cycle = start
+            busy = set()
+            if exclude_pages:
+                for page in self.pages:
+                    if page.last >= start and (page.hdr["tag"], page.hdr["step"]) != (job.tag, step):
+                        busy.update(range(max(page.first, start), page.last + 1))
+            end = self.end or start + limit * 4
+            while cycle < end:
+                if self.high_cycles("in", cycle, cycle + 1) and cycle not in busy:
+                    count += 1
+                    if count >= limit:
+                        return cycle
+                cycle += 1
+            return NEVER
+        return (expiry(queued[0], False), expiry(queued[1], True))
+
+    # Checks
+
+    def check_packets(self):
+        k_beats = {s: 2 * self.timing[s].k_cols for s in self.timing}
+        for job in self.jobs:
+            packet = job.packet
+            if packet is None:
+                continue
+            s = packet.status
+            self.outcomes[OUTCOME_NAMES[s["outcome"]] if s["outcome"] < 7 else "?"] = \
+                self.outcomes.get(OUTCOME_NAMES[s["outcome"]] if s["outcome"] < 7 else "?", 0) + 1
+            if s["reserved"]:
+                self.error(f"job {job.plan}: status word 0x{packet.word:032x} has reserved bits set")
+            if s["profile"] != job.slot:
+                self.error(f"job {job.plan}: status names profile {s['profile']}, the job has {job.slot}")
+            match = None
+            for outcome, step, res in job.allowed:
+                if s["outcome"] == outcome and s["step"] == step:
+                    match = (outcome, step, res)
+                    break
+            if match is None:
+                allowed = ", ".join(f"{OUTCOME_NAMES[o]} at step {st}" for o, st, _ in job.allowed) or "none"
+                self.error(f"job {job.plan} (tag {job.tag}, created at cycle {job.created}): "
+                           f"{self.describe_status(s)}, allowed: {allowed}")
+                continue
+            outcome, step, res = match
+            if outcome == TIMEOUT:
+                self.counters["timeout"].add((job.created, packet.accepted))
+            if res is None:
+                if s["iterations"] or s["corrected"] or packet.payload:
+                    self.error(f"job {job.plan}: status-only outcome with payload or counts: "
+                               f"{self.describe_status(s)}, {len(packet.payload)} beats")
+                continue
+            self.check_payload(job, step, res, packet, k_beats[job.slot])
+
+    def check_payload(self, job, step, res, packet, beats):
+        s = packet.status
+        if s["iterations"] != res["iterations"] or s["corrected"] != res["corrected"]:
+            self.error(f"job {job.plan} (tag {job.tag}) step {step}: {s['iterations']} iterations and "
+                       f"{s['corrected']} corrected, the model gives {res['iterations']} and {res['corrected']}")
+        decisions = self.decisions[f"j{job.plan}s{step}"]
+        if s["outcome"] == SUCCESS and not self.syndrome_zero(job.slot, decisions):
+            self.error(f"job {job.plan}: SUCCESS, but the model's decision has a nonzero syndrome")
+        if s["outcome"] == SUCCESS and not res["success"]:
+            self.error(f"job {job.plan}: SUCCESS where the model's decode fails")
+        want = payload_beats(decisions[:beats * 32])
+        if len(packet.payload) != beats:
+            self.error(f"job {job.plan}: {len(packet.payload)} payload beats, expected {beats}")
+            return
+        bad = [n for n in range(beats) if packet.payload[n] != want[n]]
+        if bad:
+            self.error(f"job {job.plan} (tag {job.tag}) step {step}: {len(bad)} payload beats differ, "
+                       f"first beat {bad[0]}: 0x{packet.payload[bad[0]]:032x}, expected 0x{want[bad[0]]:032x}")
+
+    def syndrome_zero(self, slot, decisions):
+        profile = self.profiles[str(slot)]
+        dec = np.asarray(decisions).reshape(-1, Z)
+        from . import gf
+        for row in profile.rows:
+            acc = np.zeros(Z, dtype=np.uint8)
+            checks = np.arange(Z)
+            for e in row:
+                acc ^= gf.MUL[e.coef, dec[e.col, (checks + e.shift) % Z]]
+            if acc.any():
+                return False
+        return True
+
+    def check_order(self):
+        """Requests leave oldest first. A request's age starts when it becomes
+        sendable: at its queuing, or at the response that closes the previous request
+        of its tag, whichever is later."""
+        entries = []
+        for job in self.jobs:
+            for step, queued in job.queued.items():
+                req = job.requests.get(step)
+                left = req.cycle if req else NEVER
+                earlier = [r for r in self.requests if r.tag == job.tag and r is not req
+                           and r.cycle < left and self.era_of(r.cycle) == job.era]
+                sendable = queued
+                if earlier:
+                    last = max(earlier, key=lambda r: r.cycle)
+                    closing = self.closed.get(id(last))
+                    if closing is None:
+                        sendable = (NEVER, NEVER)
+                    elif closing["cycle"] >= queued[0]:
+                        sendable = tmax(queued, (closing["cycle"], closing["cycle"] + 1))
+                ended = job.packet.accepted if job.packet else NEVER
+                entries.append(dict(job=job, step=step, left=left, sendable=sendable, ended=ended))
+        for later in entries:
+            if later["left"] == NEVER or later["sendable"][0] == NEVER:
+                continue
+            if later["left"] < later["sendable"][0]:
+                self.error(f"read request for tag {later['job'].tag} step {later['step']} left at cycle "
+                           f"{later['left']}, before it was queued (cycle {later['sendable'][0]})")
+            for other in entries:
+                if other is later or other["job"].era != later["job"].era:
+                    continue
+                if other["sendable"][1] >= later["sendable"][0] or other["left"] <= later["left"]:
+                    continue
+                if other["left"] == NEVER and other["ended"] <= later["left"]:
+                    continue
+                self.error(f"read request for tag {later['job'].tag} step {later['step']} left at cycle "
+                           f"{later['left']} (sendable from {later['sendable'][0]}), ahead of tag "
+                           f"{other['job'].tag} step {other['step']}, sendable from {other['sendable'][1]}"
+                           + (f" and sent at {other['left']}" if other["left"] < NEVER else
+                              " and never sent"))
+
+    def check_readback(self):
+        """Counters, IRQ_STATUS and STATUS against the model wherever the trace reads them."""
+        reg = self.reg
+        names = {reg[f"REG_CNT_{n.upper()}"]: n for n in COUNTERS}
+        for read in self.reads:
+            if read["resp"] != 0:
+                self.error(f"read of 0x{read['addr']:04x} at cycle {read['r']} got response {read['resp']}")
+            era = self.era_of(read["ar"])
+            since = (self.resets[era - 1], self.resets[era - 1] + 8) if era else (-NEVER, -NEVER)
+            at = (read["ar"], read["r"])
+            name = names.get(read["addr"])
+            if name is not None:
+                lo, hi = self.counters[name].bounds(since, at)
+                if not lo <= read["data"] <= hi:
+                    self.error(f"CNT_{name.upper()} reads {read['data']} at cycle {read['r']}, the model "
+                               f"gives {lo}" + (f" to {hi}" if hi != lo else ""))
+                continue
+            if read["addr"] == reg["REG_STATUS"] and self.end is not None and read["ar"] > self.end - 3000:
+                live = (read["data"] & reg["STATUS_LIVE_MASK"]) >> reg["STATUS_LIVE_SHIFT"]
+                if live or read["data"] & reg["STATUS_BUSY_MASK"]:
+                    self.error(f"STATUS reads 0x{read['data']:08x} at the end, expected idle with no live job")
+            if read["addr"] == reg["REG_IRQ_STATUS"]:
+                packet = reg["IRQ_PACKET"]
+                sure = any(since[1] <= p.accepted < read["ar"] - 4 for p in self.packets)
+                maybe = any(since[0] <= (p.presented or p.accepted) <= read["r"] for p in self.packets)
+                got = bool(read["data"] & packet)
+                if (sure and not got) or (got and not maybe):
+                    self.error(f"IRQ_STATUS reads 0x{read['data']:08x} at cycle {read['r']}: PACKET "
+                               f"{'must' if sure else 'cannot'} be set")
+                lo, hi = self.counters["proto_err"].bounds(since, at)
+                got = bool(read["data"] & reg["IRQ_PROTO_ERR"])
+                if (lo and not got) or (got and not hi):
+                    self.error(f"IRQ_STATUS reads 0x{read['data']:08x} at cycle {read['r']}: PROTO_ERR wrong")
+                if read["data"] & reg["IRQ_COMMIT_ERR"]:
+                    self.error(f"IRQ_STATUS reads 0x{read['data']:08x} at cycle {read['r']}: COMMIT_ERR set")
+            for slot in range(4):
+                if read["addr"] == reg["REG_PROF_TIMING"](slot):
+                    t = self.timing[slot]
+                    want = t.t_iter | t.t_fixed << 16
+                    if read["data"] != want:
+                        self.error(f"PROF_TIMING({slot}) reads 0x{read['data']:08x}, expected 0x{want:08x}")
+
+    def check_reset_ports(self):
+        for end in self.reset_end:
+            firsts = {
+                "AW": min((w["aw"] for w in self.writes if w["aw"] >= end), default=None),
+                "W": min((w["w"] for w in self.writes if w["w"] >= end), default=None),
+                "AR": min((r["ar"] for r in self.reads if r["ar"] >= end), default=None),
+                "response": min((a["cycle"] for a in self.responses if a["cycle"] >= end), default=None),
+            }
+            for port, cycle in firsts.items():
+                if cycle != end:
+                    self.error(f"{port} transfer offered in the first cycle after reset (cycle {end}) "
+                               f"was taken at cycle {cycle}")
+
+
+def payload_beats(symbols):
+    sym = np.asarray(symbols, dtype=np.uint8).reshape(-1, 32)
+    packed = (sym[:, 0::2] | (sym[:, 1::2] << 4)).astype(np.uint8)
+    return [int.from_bytes(row.tobytes(), "little") for row in packed]
