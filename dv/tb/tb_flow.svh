@@ -28,6 +28,7 @@ always @(posedge clk) begin
     flow_out_ready_q = m_axis_tready;
 
     if (!rst_n) begin
+      if (m_axis_tvalid !== 1'b0) fail("m_axis_tvalid_o not low during reset");
       flow_in_beats = 0;
       flow_out_busy = 1'b0;
       flow_req_shown = 1'b0;
@@ -154,7 +155,7 @@ task automatic flow_reset(int cycles, int new_epoch, string reload);
   out_ready_random = 1'b0;
   u_chan.flow_stale_epoch = old_epoch;
   u_chan.flow_stale_pages = 1;
-  u_chan.flow_queue_response(int'(rnd(rng) % NumTags), 1'b0, old_epoch, cycle);
+  u_chan.flow_queue_response(int'(rnd(rng) % NumTags), 1'b0, old_epoch, cycle, 1'b0);
   @(negedge clk);
   #(HalfPeriod / 2);
   rst_n = 1'b1;

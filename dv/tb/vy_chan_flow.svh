@@ -185,13 +185,13 @@ function automatic page_hdr_t flow_header(int job, int step, int strobe, logic [
 endfunction
 
 task automatic flow_queue_response(int tag, bit error, logic [EpochW-1:0] rsp_epoch,
-                                   longint due);
+                                   longint due, bit unblock = 1'b1);
   response_t response;
   response.rsp.tag = TagW'(tag);
   response.rsp.error = error;
   response.rsp.epoch = rsp_epoch;
   response.due = due;
-  response.unblock = 1'b1;
+  response.unblock = unblock;
   responses.push_back(response);
 endtask
 

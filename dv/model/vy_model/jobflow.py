@@ -215,9 +215,6 @@ class FlowModel:
                 self.end = cycle
         if self.end is None:
             self.error("trace has no END line, the run did not finish")
-        # The first reset is the one that starts the run
-        self.start_reset = self.resets[0] if self.resets else 0
-        self.resets = [c for c in self.resets if c > self.start_reset]
         self.ready_prefix(self.in_ready, "in")
         self.ready_prefix(self.out_ready, "out")
 
@@ -452,6 +449,11 @@ class FlowModel:
         def end_of(i):
             return shift(start, t.t_head + i * t.t_iter + t.t_tail - 2)
 
+        # A reset removes the job before its decode starts
+        era_end = min((r for r in self.resets if r > job.created), default=NEVER)
+        if start[0] >= era_end:
+            return None
+
         natural = end_of(iterations)
         if res["success"]:
             finish = SUCCESS
@@ -575,16 +577,18 @@ class FlowModel:
         if self.cfg.get("read_timeout"):
             ends.append((self.read_timer_expiry(queued, self.cfg["read_timeout"], job, step), TIMEOUT))
         ends.sort(key=lambda x: x[0])
+        limit = NEVER if complete is None else complete
+        sure = [when[1] + (TIMER_SLACK if outcome == TIMEOUT else 0) for when, outcome in ends]
+        sure = [hi for hi in sure if hi < limit]
+        bound = min(sure + [limit])
         allowed = []
-        certain = False
+        chosen = []
         for when, outcome in ends:
             slack = TIMER_SLACK if outcome == TIMEOUT else 0
-            if complete is not None and when[0] - slack > complete:
-                break
-            allowed.append((outcome, step, None))
-            if complete is None or when[1] + slack < complete:
-                certain = True
-                break
+            if when[0] - slack <= bound and (outcome, step, None) not in allowed:
+                allowed.append((outcome, step, None))
+                chosen.append(when)
+        certain = bool(sure)
         ended = seen is not None and seen["step"] == step and seen["outcome"] in (ABORTED, TIMEOUT, READ_ERROR) \
             and (seen["outcome"], step, None) in allowed
         if complete is not None and not certain and not ended:
@@ -594,7 +598,7 @@ class FlowModel:
         if not allowed:
             self.error(f"job {job.plan} (tag {job.tag}): waits for its step-{step} read, which never "
                        f"completes, and nothing ends the wait")
-        window = hull(*(when for when, _ in ends[:len(allowed)])) if allowed else (NEVER, NEVER)
+        window = hull(*chosen) if chosen else (NEVER, NEVER)
         for page in pages[:count]:
             if page.first > window[1]:
                 self.counters["page_drop"].add((page.first, page.last))
@@ -787,6 +791,10 @@ class FlowModel:
                 "AR": min((r["ar"] for r in self.reads if r["ar"] >= end), default=None),
                 "response": min((a["cycle"] for a in self.responses if a["cycle"] >= end), default=None),
             }
+            first_read = next((r for r in self.reads if r["ar"] == end), None)
+            if first_read and first_read["addr"] == self.reg["REG_CTRL"] and first_read["data"] != 0:
+                self.error(f"CTRL read in the first cycle after reset returns 0x{first_read['data']:08x}, "
+                           f"expected the reset value, not the write of the same cycle")
             for port, cycle in firsts.items():
                 if cycle != end:
                     self.error(f"{port} transfer offered in the first cycle after reset (cycle {end}) "
