@@ -388,6 +388,7 @@ class FlowModel:
         self.check_packets()
         self.check_order()
         self.check_readback()
+        self.check_profile_status()
         self.check_reset_ports()
 
     def aborts_for(self, job, after):
@@ -782,6 +783,34 @@ class FlowModel:
                     want = t.t_iter | t.t_fixed << 16
                     if read["data"] != want:
                         self.error(f"PROF_TIMING({slot}) reads 0x{read['data']:08x}, expected 0x{want:08x}")
+
+    def check_profile_status(self):
+        """A table write clears the valid bit of its profile until the next commit.
+        Slots that no job names must read no live jobs."""
+        reg = self.reg
+        table = {}
+        for slot in range(4):
+            addrs = {reg["REG_PROF_ROWS"](slot)}
+            addrs |= {reg["REG_PROF_DEG"](slot, r) for r in range(8)}
+            addrs |= {reg["REG_PROF_ENTRY"](slot, r, e) for r in range(8) for e in range(18)}
+            table[slot] = addrs
+        used = {job.slot for job in self.jobs}
+        events = [(w["b"], 0, w) for w in self.writes] + [(r["ar"], 1, r) for r in self.reads]
+        state = {}
+        for _, kind, item in sorted(events, key=lambda e: (e[0], e[1])):
+            for slot in range(4):
+                if kind == 0 and item["addr"] in table[slot]:
+                    state[slot] = "written"
+                elif kind == 0 and item["addr"] == reg["REG_PROF_COMMIT"](slot):
+                    state[slot] = "committing"
+                elif kind == 1 and item["addr"] == reg["REG_PROF_STATUS"](slot):
+                    valid = item["data"] & reg["PROF_STATUS_VALID"]
+                    live = (item["data"] & reg["PROF_STATUS_LIVE_MASK"]) >> reg["PROF_STATUS_LIVE_SHIFT"]
+                    if state.get(slot) == "written" and valid:
+                        self.error(f"PROF_STATUS({slot}) reads valid at cycle {item['r']} after a table write")
+                    if slot not in used and live:
+                        self.error(f"PROF_STATUS({slot}) reads {live} live jobs at cycle {item['r']}, "
+                                   f"no job names the slot")
 
     def check_reset_ports(self):
         for end in self.reset_end:

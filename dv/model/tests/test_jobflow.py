@@ -1,0 +1,87 @@
+"""Job-flow model on short hand-written port traces."""
+
+import numpy as np
+import pytest
+
+from vy_model import channel, ems, schedule
+from vy_model.encoder import Encoder, symbol_bits
+from vy_model.jobflow import FlowModel, payload_beats
+from vy_model.profiles import load
+from vy_model.regmap import REG
+
+EPOCH = 5
+E0 = 1000
+
+
+@pytest.fixture(scope="module")
+def one_job():
+    profile = load("default")
+    rng = np.random.default_rng(7)
+    code = Encoder(profile).encode(Encoder(profile).random_payload(rng, 1))[0]
+    ch = channel.TlcChannel(14.0)
+    table = ch.llr_table(channel.DEFAULT_OFFSETS[0], 4.0)
+    _, regions = ch.read(ch.write(rng, symbol_bits(code)), channel.DEFAULT_OFFSETS[0])
+    res = ems.decode(profile, ems.table_values(regions, table)[None], 8, 8, 10, workers=1)
+    assert res.success[0]
+    decode = dict(success=True, iterations=int(res.iterations[0]), corrected=int(res.corrected[0]))
+    config = dict(name="unit", epoch=EPOCH, iter_max=[10, 10, 10], read_timeout=0, wait_limit=0,
+                  slots={"0": "default"}, offsets={"1": [-12, 0, 12], "2": [-24, -16, -8, 0, 8, 16, 24]},
+                  jobs=[dict(tag=3, slot=0, last_step=0, decodes={"0": decode})])
+    return config, {"j0s0": res.decisions[0]}, profile
+
+
+def trace(config, decisions, first_beat, status_outcome=0, extra=()):
+    t = schedule.profile_timing(load("default"))
+    res = config["jobs"][0]["decodes"]["0"]
+    header = 3 | EPOCH << 14
+    lines = ["START 10", "X 10 1", "IR 10 1", "OR 10 1", f"P {E0 - 80} 0 3 0 0 {EPOCH}",
+             f"IB {E0 - 71} {header:05x}", f"IE {E0} {header:05x} 72", f"OV {first_beat}"]
+    beats = payload_beats(decisions["j0s0"][:2048])
+    lines += [f"OB {first_beat + n} {b:032x}" for n, b in enumerate(beats)]
+    status = 3 | status_outcome << 8 | res["iterations"] << 16 | res["corrected"] << 32
+    end = first_beat + len(beats)
+    lines.append(f"OS {end} {status:032x}")
+    lines += list(extra)
+    lines.append(f"AR {end + 100} {REG['REG_CNT_DECODE']:04x}")
+    lines.append(f"RD {end + 102} 00000001 0")
+    lines.append(f"END {end + 200}")
+    return lines, t.latency(res["iterations"])
+
+
+def judge(one_job, shift=0, **kwargs):
+    config, decisions, profile = one_job
+    res = config["jobs"][0]["decodes"]["0"]
+    latency = schedule.profile_timing(profile).latency(res["iterations"])
+    lines, _ = trace(config, decisions, E0 + latency + shift, **kwargs)
+    model = FlowModel(config, decisions, {"0": profile}, REG)
+    model.load_trace(lines)
+    model.run()
+    return model
+
+
+def test_exact_job_passes(one_job):
+    model = judge(one_job)
+    assert model.errors == []
+    assert model.checked_latency == 1
+
+
+def test_late_packet_is_a_deviation(one_job):
+    model = judge(one_job, shift=1)
+    assert model.deviations == 1
+
+
+def test_wrong_outcome_fails(one_job):
+    model = judge(one_job, status_outcome=1)
+    assert any("allowed: SUCCESS" in e for e in model.errors)
+
+
+def test_abort_in_decode_allows_aborted(one_job):
+    config, _, profile = one_job
+    t = schedule.profile_timing(profile)
+    mid = E0 + t.t_conv + t.t_head + t.t_iter // 2
+    write = [f"AW {mid} {REG['REG_ABORT']:04x}", f"WD {mid} 00000003", f"B {mid + 2} 0"]
+    model = judge(one_job, extra=write)
+    if config["jobs"][0]["decodes"]["0"]["iterations"] > 1:
+        assert any("allowed: ABORTED at step 0" in e for e in model.errors)
+    else:
+        assert model.errors == []
