@@ -83,7 +83,8 @@ Not yet covered: soft steps on the worn profile (its case generator is too slow
 for CI so far), an abort or a timer expiry in the exact cycle of an end decision or
 a response, two events on one counter in one cycle, and a job creation in the same
 cycle as a write to its profile. ``all_tags`` does not hold all 32 jobs live at once,
-because the channel model serves a requested read within a few cycles.
+because the channel model serves a requested read within a few cycles, but
+``flow_grosbeak`` does (see below).
 
 Job-flow test
 -------------
@@ -121,9 +122,10 @@ them. It checks:
 - outcome, step, iterations, corrected count and payload bit for bit against the
   model's decode of that job's pages, and SUCCESS only where H times the model's full
   decision is zero;
-- zero latency deviation on every decode packet whose decode met no wait (exact
-  predicted end decision, no page or core wait, output ready high from the decode start
-  to the status beat);
+- zero latency deviation on every decode packet whose end decision the model predicts
+  to the cycle, with page and core waits taken from the formula, and whose output ready
+  stayed high from the decode start to the status beat (this includes every packet
+  whose decode met no wait);
 - read requests leave oldest first, where a request's age starts when it becomes
   sendable (its queuing, or the response that closes the previous request of its tag);
   no request may pass an older one, whatever its tag;
@@ -154,7 +156,8 @@ page in flight when its job is aborted         dropped or not (``CNT_PAGE_DROP``
 =============================================  ===========================================
 
 ``make test`` runs ``flow_finch`` (aborts, reprofiles, back-pressure, ``READ_TIMEOUT``),
-``flow_grosbeak`` (32 live jobs and a full request queue, ``WAIT_LIMIT``) and
+``flow_grosbeak`` (32 live jobs and a full request queue, ``WAIT_LIMIT``, failing unless
+all 32 jobs were live at once) and
 ``flow_linnet`` (reset under traffic, both timers). ``make soak`` runs the cases in
 ``dv/tests/cases/soak`` on further seeds.
 

@@ -45,7 +45,8 @@ def main():
         print(f"ERROR {len(model.errors) - SHOWN} further errors not shown")
     outcomes = " ".join(f"{k}={v}" for k, v in sorted(model.outcomes.items()))
     summary = (f"{config['name']}: jobs={len(model.jobs)}/{len(config['jobs'])} packets={len(model.packets)} "
-               f"requests={len(model.requests)} resets={len(model.resets)} {outcomes} "
+               f"requests={len(model.requests)} resets={len(model.resets)} most_live={model.most_live} "
+               f"most_queued={model.most_queued} {outcomes} "
                f"latency={model.checked_latency} checked {model.deviations} off errors={len(model.errors)}")
     print(("PASS " if not model.errors else "FAIL ") + summary)
     return 0 if not model.errors else 1

@@ -242,6 +242,7 @@ class FlowCase:
             name=self.name, epoch=self.epoch, iter_max=self.iter_max,
             read_timeout=self.read_timeout, wait_limit=self.wait_limit,
             reset_epoch=(self.spec.get("reset") or {}).get("epoch"),
+            expect_live=self.spec.get("expect_live", 0),
             slots={str(s): p.name for s, p in self.profiles.items()},
             offsets={str(s): list(o) for s, o in self.offsets.items()},
             jobs=[dict(tag=j["tag"], slot=j["slot"], last_step=j["last_step"],

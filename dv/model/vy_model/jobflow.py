@@ -390,6 +390,7 @@ class FlowModel:
         self.check_readback()
         self.check_profile_status()
         self.check_reset_ports()
+        self.occupancy()
 
     def aborts_for(self, job, after):
         """Abort windows that may hit the job from cycle after on."""
@@ -532,8 +533,7 @@ class FlowModel:
                 self.error(f"job {job.plan} (tag {job.tag}) step {step}: first payload beat at cycle "
                            f"{packet.presented}, before the earliest end decision {natural[0]} plus 2")
             previous = self.last_packet[era]
-            quiet = (natural[0] == natural[1] and free[1] <= e
-                     and self.core_free[era][1] + 1 <= ready[0]
+            quiet = (natural[0] == natural[1]
                      and (previous is None or previous < natural[0])
                      and self.high_cycles("out", start[0], packet.accepted + 1)
                      == packet.accepted + 1 - start[0])
@@ -811,6 +811,28 @@ class FlowModel:
                     if slot not in used and live:
                         self.error(f"PROF_STATUS({slot}) reads {live} live jobs at cycle {item['r']}, "
                                    f"no job names the slot")
+
+    def occupancy(self):
+        """Most jobs live at once, and most requests queued and not yet sent."""
+        live = [(j.created, 1) for j in self.jobs] + [(j.end, -1) for j in self.jobs if j.end < NEVER]
+        live += [(r, -NEVER) for r in self.resets]
+        queued = []
+        for job in self.jobs:
+            for step, when in job.queued.items():
+                req = job.requests.get(step)
+                queued.append((when[1], 1))
+                queued.append((min(req.cycle if req else NEVER, job.end), -1))
+        result = []
+        for events in (live, queued):
+            level = most = 0
+            for _, delta in sorted(events):
+                level = 0 if delta == -NEVER else level + delta
+                most = max(most, level)
+            result.append(most)
+        self.most_live, self.most_queued = result
+        want = self.cfg.get("expect_live")
+        if want and self.most_live < want:
+            self.error(f"at most {self.most_live} jobs were live at once, the case needs {want}")
 
     def check_reset_ports(self):
         for end in self.reset_end:
