@@ -390,6 +390,7 @@ class FlowModel:
         self.check_readback()
         self.check_profile_status()
         self.check_reset_ports()
+        self.check_status_only()
         self.occupancy()
 
     def aborts_for(self, job, after):
@@ -411,6 +412,7 @@ class FlowModel:
         self.core_free = {}
         self.page_free = {}
         self.last_packet = {}
+        self.pending = []
         queue = []
         for job in self.jobs:
             page = job.pages[0][0]
@@ -546,6 +548,7 @@ class FlowModel:
                                f"{seen_y - natural[0]}), last input beat {e}, decode start {start[0]}, "
                                f"{res['iterations']} iterations")
             y = (natural[0], max(natural[0], seen_y))
+            self.pending.append((max(natural[1], (previous or -NEVER) + 1), packet.presented, job))
             self.last_packet[era] = packet.accepted
         pages[which] = y
         self.core_free[era] = y
@@ -775,6 +778,10 @@ class FlowModel:
                 got = bool(read["data"] & reg["IRQ_PROTO_ERR"])
                 if (lo and not got) or (got and not hi):
                     self.error(f"IRQ_STATUS reads 0x{read['data']:08x} at cycle {read['r']}: PROTO_ERR wrong")
+                done = self.commit_done_at(read["ar"])
+                if done is not None and bool(read["data"] & reg["IRQ_COMMIT_DONE"]) != done:
+                    self.error(f"IRQ_STATUS reads 0x{read['data']:08x} at cycle {read['r']}: COMMIT_DONE "
+                               f"should be {int(done)}")
                 if read["data"] & reg["IRQ_COMMIT_ERR"]:
                     self.error(f"IRQ_STATUS reads 0x{read['data']:08x} at cycle {read['r']}: COMMIT_ERR set")
             for slot in range(4):
@@ -783,6 +790,30 @@ class FlowModel:
                     want = t.t_iter | t.t_fixed << 16
                     if read["data"] != want:
                         self.error(f"PROF_TIMING({slot}) reads 0x{read['data']:08x}, expected 0x{want:08x}")
+
+    def commit_done_at(self, cycle):
+        """COMMIT_DONE as set by a commit whose profile has read valid and cleared by a
+        W1C write or a reset, or None while a commit is still open."""
+        reg = self.reg
+        status = {reg["REG_PROF_STATUS"](p) for p in range(4)}
+        commits = {reg["REG_PROF_COMMIT"](p) for p in range(4)}
+        events = [(r, "reset") for r in self.resets]
+        events += [(w["b"], "clear") for w in self.writes
+                   if w["addr"] == reg["REG_IRQ_STATUS"] and w["data"] & reg["IRQ_COMMIT_DONE"]]
+        events += [(w["b"], "commit") for w in self.writes if w["addr"] in commits]
+        events += [(r["r"], "valid") for r in self.reads
+                   if r["addr"] in status and r["data"] & reg["PROF_STATUS_VALID"]]
+        state, open_commit = False, False
+        for when, kind in sorted(events):
+            if when >= cycle:
+                break
+            if kind in ("reset", "clear"):
+                state = False
+            elif kind == "commit":
+                open_commit = True
+            elif open_commit:
+                state, open_commit = True, False
+        return None if open_commit else state
 
     def check_profile_status(self):
         """A table write clears the valid bit of its profile until the next commit.
@@ -811,6 +842,17 @@ class FlowModel:
                     if slot not in used and live:
                         self.error(f"PROF_STATUS({slot}) reads {live} live jobs at cycle {item['r']}, "
                                    f"no job names the slot")
+
+    def check_status_only(self):
+        """A status-only packet is presented only while no decode packet is pending."""
+        for packet in self.packets:
+            if packet.payload or packet.presented is None:
+                continue
+            for since, presented, job in self.pending:
+                if since < packet.presented < presented:
+                    self.error(f"status-only packet for tag {packet.status['tag']} presented at cycle "
+                               f"{packet.presented} while the decode packet of job {job.plan} was pending "
+                               f"(end decision by {since}, presented at {presented})")
 
     def occupancy(self):
         """Most jobs live at once, and most requests queued and not yet sent."""
