@@ -496,7 +496,8 @@ class FlowModel:
                 job.allowed = allowed
                 y = hull(*ends) if ends else None
                 if before_start:
-                    self.counters["decode"].add(start, maybe=True)
+                    if first[1] >= start[0]:
+                        self.counters["decode"].add(start, maybe=True)
                     base = self.core_free[era]
                     y = hull(base, y) if y else base
                     pages[which] = hull(span(first[0]), ready)
