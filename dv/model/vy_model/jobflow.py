@@ -443,9 +443,16 @@ class FlowModel:
         if res is None:
             self.error(f"job {job.plan}: decode at step {step}, which the model never reaches")
             return None
+        # The conversion takes the channel page freed first. Where the two free times
+        # overlap, either page may be taken.
         pages = self.page_free[era]
-        which = 0 if pages[0][1] <= pages[1][1] else 1
-        free = pages[which]
+        if pages[0][1] <= pages[1][0]:
+            which, free = 0, pages[0]
+        elif pages[1][1] <= pages[0][0]:
+            which, free = 1, pages[1]
+        else:
+            which = None
+            free = (min(pages[0][0], pages[1][0]), min(pages[0][1], pages[1][1]))
         ready = shift(tmax(span(e), free), t.t_conv)
         start = tmax(ready, shift(self.core_free[era], 1))
         iterations = res["iterations"]
@@ -500,10 +507,10 @@ class FlowModel:
                         self.counters["decode"].add(start, maybe=True)
                     base = self.core_free[era]
                     y = hull(base, y) if y else base
-                    pages[which] = hull(span(first[0]), ready)
+                    self.take_page(era, which, hull(span(first[0]), ready))
                 else:
                     self.counters["decode"].add(start)
-                    pages[which] = y
+                    self.take_page(era, which, y)
                 self.core_free[era] = y
                 job.decode_steps.append((step, start, y, False))
                 return None
@@ -518,14 +525,20 @@ class FlowModel:
 
         # A failed decode below the last step queues a request for the next step
         self.counters["decode"].add(start)
-        pages[which] = natural
+        self.take_page(era, which, natural)
         self.core_free[era] = natural
         job.decode_steps.append((step, start, natural, False))
         return self.wait_read(job, step + 1, natural)
 
+    def take_page(self, era, which, free):
+        pages = self.page_free[era]
+        if which is None:
+            self.page_free[era] = [free, hull(pages[0], pages[1])]
+        else:
+            pages[which] = free
+
     def finish_decode(self, job, step, res, e, start, natural, free, ready, which, allowed):
         era = job.era
-        pages = self.page_free[era]
         self.counters["decode"].add(start)
         job.allowed = allowed
         y = natural
@@ -551,7 +564,7 @@ class FlowModel:
             y = (natural[0], max(natural[0], seen_y))
             self.pending.append((max(natural[1], (previous or -NEVER) + 1), packet.presented, job))
             self.last_packet[era] = packet.accepted
-        pages[which] = y
+        self.take_page(era, which, y)
         self.core_free[era] = y
         job.decode_steps.append((step, start, y, True))
 
