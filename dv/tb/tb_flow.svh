@@ -65,24 +65,20 @@ always @(posedge clk) begin
           vy_flow_pkg::note($sformatf("OB %0d %032h", cycle, m_axis_tdata));
         end
       end
-      flow_out_valid_q = m_axis_tvalid;
+      flow_out_valid_q  = m_axis_tvalid;
       flow_out_accept_q = m_axis_tvalid && m_axis_tready;
-      flow_out_data_q = m_axis_tdata;
-      flow_out_last_q = m_axis_tlast;
+      flow_out_data_q   = m_axis_tdata;
+      flow_out_last_q   = m_axis_tlast;
 
       // Read requests and responses
       if (rd_req_valid && !flow_req_shown)
         vy_flow_pkg::note($sformatf("QV %0d %0d %0d", cycle, rd_req.tag, rd_req.step));
       flow_req_shown = rd_req_valid && !rd_req_ready;
       if (rd_req_valid && rd_req_ready)
-        vy_flow_pkg::note($sformatf(
-                          "Q %0d %0d %0d %0d %014h",
-                          cycle,
-                          rd_req.tag,
-                          rd_req.step,
-                          rd_req.epoch,
-                          rd_req.offset
-                          ));
+        vy_flow_pkg::note(
+            $sformatf(
+            "Q %0d %0d %0d %0d %014h", cycle, rd_req.tag, rd_req.step, rd_req.epoch, rd_req.offset
+            ));
       if (rd_rsp_valid && rd_rsp_ready)
         vy_flow_pkg::note($sformatf(
                           "A %0d %0d %0d %0d", cycle, rd_rsp.tag, rd_rsp.error, rd_rsp.epoch));
@@ -120,8 +116,7 @@ task automatic flow_read(logic [AxilAw-1:0] addr, int unsigned delay,
   join
 endtask
 
-task automatic flow_poll(logic [AxilAw-1:0] addr, logic [AxilDw-1:0] want,
-                         logic [AxilDw-1:0] mask);
+task automatic flow_poll(logic [AxilAw-1:0] addr, logic [AxilDw-1:0] want, logic [AxilDw-1:0] mask);
   logic [AxilDw-1:0] data;
   longint deadline = cycle + PollCycles;
   do begin
@@ -176,16 +171,16 @@ task automatic flow_counters();
   logic [AxilDw-1:0] data;
   vy_flow_pkg::note($sformatf("COUNTERS %0d", cycle));
   foreach (flow_readback_addrs[i])
-  flow_read(AxilAw'(flow_readback_addrs[i]), rnd_range(rng, 0, 3), data);
+    flow_read(AxilAw'(flow_readback_addrs[i]), rnd_range(rng, 0, 3), data);
 endtask
 
 task automatic flow_action(line_t tokens);
   string op = tokens[0].toupper();
   logic [AxilDw-1:0] data;
   case (op)
-    "W":
-    flow_write(AxilAw'(to_hex(tokens[1])), AxilDw'(to_hex(tokens[2])), rnd_range(rng, 0, 3));
-    "P": flow_poll(AxilAw'(to_hex(tokens[1])), AxilDw'(to_hex(tokens[2])), AxilDw'(to_hex(tokens[3])));
+    "W": flow_write(AxilAw'(to_hex(tokens[1])), AxilDw'(to_hex(tokens[2])), rnd_range(rng, 0, 3));
+    "P":
+    flow_poll(AxilAw'(to_hex(tokens[1])), AxilDw'(to_hex(tokens[2])), AxilDw'(to_hex(tokens[3])));
     "R": flow_read(AxilAw'(to_hex(tokens[1])), rnd_range(rng, 0, 3), data);
     "OUT": out_ready_random = tokens[1] == "random";
     "RESET": flow_reset(int'(to_num(tokens[1])), int'(to_num(tokens[2])), tokens[3]);
@@ -201,10 +196,10 @@ task automatic run_flow();
   vy_flow_pkg::note($sformatf("START %0d", cycle));
   flow_ctrl_addr = vy_flow_pkg::get_knob("reg_ctrl", -1);
   foreach (vy_flow_pkg::knob[name])
-  if (name.substr(0, 8) == "readback_") flow_readback_addrs.push_back(vy_flow_pkg::knob[name]);
+    if (name.substr(0, 8) == "readback_") flow_readback_addrs.push_back(vy_flow_pkg::knob[name]);
   if (flow_ctrl_addr > 16'hffff || flow_readback_addrs.size() == 0)
     $fatal(1, "flow.txt: register knobs missing");
-  watchdog_bound = longint'(vy_flow_pkg::get_knob("watchdog", 200000));
+  watchdog_bound   = longint'(vy_flow_pkg::get_knob("watchdog", 200000));
   out_ready_random = vy_flow_pkg::get_knob("out_random", 0) != 0;
   u_chan.start();
 

@@ -75,23 +75,30 @@ function automatic void flow_accept(rd_req_t request);
   if (pick < get_knob("err_before_percent", 0)) entry.fate = FateErrorBefore;
   else if (pick < get_knob("err_before_percent", 0) + get_knob("err_after_percent", 0))
     entry.fate = FateErrorAfter;
-  else if (pick < get_knob("err_before_percent", 0) + get_knob("err_after_percent", 0) +
-      get_knob("lost_percent", 0))
+  else if (pick < get_knob(
+          "err_before_percent", 0
+      ) + get_knob(
+          "err_after_percent", 0
+      ) + get_knob(
+          "lost_percent", 0
+      ))
     entry.fate = FateLost;
   else entry.fate = FateNormal;
   if (percent("serve_long_percent"))
     entry.due = cycle + longint'(rnd_range(rng_flow, 1, get_knob("serve_long_max", 1)));
   else entry.due = cycle + longint'(rnd_range(rng_flow, 1, get_knob("serve_delay_max", 1)));
   if (entry.job < 0) fail($sformatf("read request for tag %0d, which has no job", entry.tag));
-  else if (entry.step < 1 || entry.step > 2 || jobs[entry.job].pages[first_page(entry.step)] < 0) begin
-    fail($sformatf("read request for tag %0d step %0d, which its job cannot need", entry.tag,
-                   entry.step));
+  else if (entry.step < 1 || entry.step > 2 || jobs[entry.job].pages[first_page(
+          entry.step
+      )] < 0) begin
+    fail($sformatf(
+         "read request for tag %0d step %0d, which its job cannot need", entry.tag, entry.step));
     entry.fate = FateLost;
   end
   flow_tag_blocked[entry.tag] = 1'b1;
   flow_requests.push_back(entry);
-  note($sformatf(
-       "F %0d %0d %0d %0d %0d", cycle, entry.tag, entry.step, entry.job, int'(entry.fate)));
+  note($sformatf("F %0d %0d %0d %0d %0d", cycle, entry.tag, entry.step, entry.job, int'(entry.fate)
+       ));
 endfunction
 
 // A lost read is answered only once its job has ended, or the block was reset
@@ -104,8 +111,7 @@ endfunction
 
 function automatic bit flow_arrival_due();
   int tag;
-  if (flow_next_job >= jobs.size() || flow_hold_arrivals || cycle < flow_next_arrival)
-    return 1'b0;
+  if (flow_next_job >= jobs.size() || flow_hold_arrivals || cycle < flow_next_arrival) return 1'b0;
   tag = jobs[flow_next_job].tag;
   return packets_by_tag[tag] >= step0_sent_by_tag[tag] && !flow_tag_blocked[tag];
 endfunction
@@ -136,18 +142,14 @@ task automatic flow_send_page(int page, page_hdr_t header, int job, output bit d
   int resets = flow_resets;
   bit accepted;
   note($sformatf(
-       "P %0d %0d %0d %0d %0d %0d",
-       cycle,
-       job,
-       header.tag,
-       header.step,
-       header.strobe,
-       header.epoch
+       "P %0d %0d %0d %0d %0d %0d", cycle, job, header.tag, header.step, header.strobe, header.epoch
        ));
   done = 1'b1;
   for (int b = 0; b < BeatsPerPage; b++) begin
     if (percent("beat_gap_percent")) begin
-      repeat (rnd_range(rng_flow, 1, 3)) begin
+      repeat (rnd_range(
+          rng_flow, 1, 3
+      )) begin
         s_axis_tvalid_o = 1'b0;
         flow_junk();
         @(negedge clk_i);
@@ -173,7 +175,8 @@ task automatic flow_send_page(int page, page_hdr_t header, int job, output bit d
   flow_junk();
 endtask
 
-function automatic page_hdr_t flow_header(int job, int step, int strobe, logic [EpochW-1:0] page_epoch);
+function automatic page_hdr_t flow_header(int job, int step, int strobe,
+                                          logic [EpochW-1:0] page_epoch);
   page_hdr_t header = '0;
   header.tag = TagW'(jobs[job].tag);
   header.step = StepW'(step);
@@ -184,8 +187,8 @@ function automatic page_hdr_t flow_header(int job, int step, int strobe, logic [
   return header;
 endfunction
 
-task automatic flow_queue_response(int tag, bit error, logic [EpochW-1:0] rsp_epoch,
-                                   longint due, bit unblock = 1'b1);
+task automatic flow_queue_response(int tag, bit error, logic [EpochW-1:0] rsp_epoch, longint due,
+                                   bit unblock = 1'b1);
   response_t response;
   response.rsp.tag = TagW'(tag);
   response.rsp.error = error;
@@ -203,8 +206,8 @@ task automatic flow_serve(flow_request_t request);
   if (request.fate == FateLost && !percent("late_pages_percent")) send = 0;
   if (request.job < 0 || jobs[request.job].pages[first_page(request.step)] < 0) send = 0;
   for (int k = 0; k < send && done; k++) begin
-    flow_send_page(jobs[request.job].pages[first_page(request.step)+k],
-                   flow_header(request.job, request.step, k, request.epoch), request.job, done);
+    flow_send_page(jobs[request.job].pages[first_page(request.step)+k], flow_header(
+                   request.job, request.step, k, request.epoch), request.job, done);
   end
 
   // An error before the last page must reach the block before any other page
@@ -246,7 +249,7 @@ initial begin : flow_stream
       flow_stale_pages--;
       flow_send_page(jobs[0].pages[0], flow_header(0, 0, 0, flow_stale_epoch), -1, done);
     end else if (due.size() > 0 && (!flow_arrival_due() || rnd(rng_flow) % 2 == 0)) begin
-      index = due[rnd(rng_flow)%due.size()];
+      index   = due[rnd(rng_flow)%due.size()];
       request = flow_requests[index];
       flow_requests.delete(index);
       flow_serve(request);
