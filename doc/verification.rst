@@ -130,10 +130,13 @@ them. It checks:
   sendable (its queuing, or the response that closes the previous request of its tag);
   no request may pass an older one, whatever its tag;
 - request fields, one outstanding request per tag, the epoch of every request;
-- the counters, ``IRQ_STATUS`` and ``STATUS`` at the end and after the reset, and
-  ``PROF_TIMING`` after every commit;
-- every register access gets OKAY, and every port takes its transfer in the first
-  cycle after reset.
+- no status-only packet starts while a decode packet is pending;
+- the counters, ``IRQ_STATUS`` and ``STATUS`` at the end and after the reset,
+  ``PROF_TIMING`` after every commit, and a cleared valid bit in ``PROF_STATUS`` after a
+  table write;
+- every register access gets OKAY, every port takes its transfer in the first cycle
+  after reset, and a read of ``CTRL`` in that cycle returns the reset value;
+- at least 32 live jobs at once where the case asks for it (``expect_live``).
 
 Where the specification leaves the outcome free, the model accepts exactly the
 outcomes it allows and follows the one that the job's packet shows:
@@ -153,13 +156,19 @@ page
                                                read's page
 page in flight when its job is aborted         dropped or not (``CNT_PAGE_DROP`` is checked
                                                as a range)
+error response in the cycle of the last page   READ_ERROR, or the read completes
+abort of a job whose read waits for the core   its channel page is free again at any cycle
+                                               from the abort to the end of the conversion,
+                                               and the next conversion may take either page
+request queued for a job that then ends        the request may still leave or not
 =============================================  ===========================================
 
 ``make test`` runs ``flow_finch`` (aborts, reprofiles, back-pressure, ``READ_TIMEOUT``),
 ``flow_grosbeak`` (32 live jobs and a full request queue, ``WAIT_LIMIT``, failing unless
-all 32 jobs were live at once) and
-``flow_linnet`` (reset under traffic, both timers). ``make soak`` runs the cases in
-``dv/tests/cases/soak`` on further seeds.
+all 32 jobs were live at once) and ``flow_linnet`` (reset under traffic, both timers),
+each in under a minute of simulation. ``make soak`` runs the cases in
+``dv/tests/cases/soak`` on further seeds, with more aborts, tighter timers, worn-only
+traffic and a second reset epoch.
 
 Invariants
 ----------
