@@ -86,11 +86,12 @@ class FlowCase:
         count = self.spec["jobs"]
         snrs = self.spec["snr_db"]
         worn_share = self.spec.get("worn_share", 0.4)
+        tags = self.spec.get("tags", [n % NUM_TAGS for n in range(count)])
         for n in range(count):
             slot = 1 if self.rng.random() < worn_share else 0
             last_step = int(self.rng.choice(3, p=self.spec.get("last_step_mix", [0.2, 0.3, 0.5])))
             snr = float(snrs[int(self.rng.integers(len(snrs)))])
-            self.jobs.append(dict(index=n, tag=n % NUM_TAGS, slot=slot, last_step=last_step,
+            self.jobs.append(dict(index=n, tag=tags[n], slot=slot, last_step=last_step,
                                   snr_db=snr, pages={}, decodes={}))
         for slot in (0, 1):
             mine = [j for j in self.jobs if j["slot"] == slot]
