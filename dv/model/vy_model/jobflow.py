@@ -13,7 +13,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import schedule
+from . import gf, schedule
 from .profiles import Z
 
 SUCCESS, FAIL, ABORTED, TIMEOUT, READ_ERROR, INPUT_ERROR, BAD_PROFILE = range(7)
@@ -709,7 +709,6 @@ class FlowModel:
     def syndrome_zero(self, slot, decisions):
         profile = self.profiles[str(slot)]
         dec = np.asarray(decisions).reshape(-1, Z)
-        from . import gf
         for row in profile.rows:
             acc = np.zeros(Z, dtype=np.uint8)
             checks = np.arange(Z)
@@ -898,6 +897,13 @@ class FlowModel:
                 "AR": min((r["ar"] for r in self.reads if r["ar"] >= end), default=None),
                 "response": min((a["cycle"] for a in self.responses if a["cycle"] >= end), default=None),
             }
+            enable = next((w for w in self.writes if w["addr"] == self.reg["REG_CTRL"] and w["aw"] >= end
+                           and w["data"] & self.reg["CTRL_ENABLE_MASK"]), None)
+            first_beat = min((p.first for p in self.pages if p.first >= end), default=None)
+            opened = max(enable["aw"], enable["w"]) if enable else NEVER
+            if first_beat is not None and first_beat < opened:
+                self.error(f"input beat taken at cycle {first_beat} after reset, before CTRL.enable "
+                           f"was written (cycle {opened})")
             first_read = next((r for r in self.reads if r["ar"] == end), None)
             if first_read and first_read["addr"] == self.reg["REG_CTRL"] and first_read["data"] != 0:
                 self.error(f"CTRL read in the first cycle after reset returns 0x{first_read['data']:08x}, "
