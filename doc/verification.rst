@@ -163,6 +163,13 @@ abort of a job whose read waits for the core   its channel page is free again at
 request queued for a job that then ends        the request may still leave or not
 =============================================  ===========================================
 
+The job-flow traffic never sends a malformed page, a step-0 page for a live tag or
+one naming an invalid profile, and never writes a profile that a job references, so
+INPUT_ERROR, BAD_PROFILE, PROTO_ERR and SLVERR stay with the ``jobs_*`` cases. Aborts
+and timers land where the random traffic puts them, so the exact-cycle races of the
+simultaneous-request table are hit only by chance. Whether 32 jobs are live at once
+depends on the seed, which is why ``flow_grosbeak`` checks it.
+
 ``make test`` runs ``flow_finch`` (aborts, reprofiles, back-pressure, ``READ_TIMEOUT``),
 ``flow_grosbeak`` (32 live jobs and a full request queue, ``WAIT_LIMIT``, failing unless
 all 32 jobs were live at once) and ``flow_linnet`` (reset under traffic, both timers),
