@@ -126,9 +126,12 @@ them. It checks:
   to the cycle, with page and core waits taken from the formula, and whose output ready
   stayed high from the decode start to the status beat (this includes every packet
   whose decode met no wait);
-- read requests leave oldest first, where a request's age starts when it becomes
-  sendable (its queuing, or the response that closes the previous request of its tag);
-  no request may pass an older one, whatever its tag;
+- read requests leave oldest first, where a request is queued in the first cycle in
+  which it can be sent (after its decode, and after the response that closes the
+  previous request of its tag); no request may pass an older one, whatever its tag. A
+  request whose job ended while it was queued may be missing. Behind such a cancelled
+  request the queuing cycle of the tag's next request is known only to lie between its
+  decode and its departure, so that request is never judged as overtaken;
 - request fields, one outstanding request per tag, the epoch of every request;
 - no status-only packet starts while a decode packet is pending;
 - the counters, ``IRQ_STATUS`` and ``STATUS`` at the end and after the reset,

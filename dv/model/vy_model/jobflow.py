@@ -103,6 +103,7 @@ class Job:
     notes: list = field(default_factory=list)
     decode_steps: list = field(default_factory=list)
     queued: dict = field(default_factory=dict)
+    end_window: tuple = (NEVER, NEVER)
 
 
 class Counter:
@@ -617,6 +618,7 @@ class FlowModel:
             self.error(f"job {job.plan} (tag {job.tag}): waits for its step-{step} read, which never "
                        f"completes, and nothing ends the wait")
         window = hull(*chosen) if chosen else (NEVER, NEVER)
+        job.end_window = window
         for page in pages[:count]:
             if page.first > window[1]:
                 self.counters["page_drop"].add((page.first, page.last))
@@ -719,12 +721,14 @@ class FlowModel:
         return True
 
     def check_order(self):
-        """Requests leave oldest first. A request's age starts when it becomes
-        sendable: at its queuing, or at the response that closes the previous request
-        of its tag, whichever is later."""
+        """Requests leave oldest first. A request is queued in the first cycle in which
+        it can be sent: after its decode, after the response to its tag's previous
+        request, and after a cancelled request of its tag has left the queue. A request
+        whose job ends while it is queued is cancelled."""
         entries = []
-        for job in self.jobs:
-            for step, queued in job.queued.items():
+        cancelled = set()
+        for job in sorted(self.jobs, key=lambda j: j.created):
+            for step, queued in sorted(job.queued.items()):
                 req = job.requests.get(step)
                 left = req.cycle if req else NEVER
                 earlier = [r for r in self.requests if r.tag == job.tag and r is not req
@@ -737,7 +741,13 @@ class FlowModel:
                         sendable = (NEVER, NEVER)
                     elif closing["cycle"] >= queued[0]:
                         sendable = tmax(queued, (closing["cycle"], closing["cycle"] + 1))
-                ended = job.packet.accepted if job.packet else NEVER
+                # A cancelled request of the tag may still hold its place in the queue,
+                # so the queuing cycle of a later one is only bounded by its departure
+                if (job.tag, job.era) in cancelled:
+                    sendable = (sendable[0], max(sendable[1], left))
+                if req is None:
+                    cancelled.add((job.tag, job.era))
+                ended = min(job.end_window[0], job.packet.accepted if job.packet else NEVER)
                 entries.append(dict(job=job, step=step, left=left, sendable=sendable, ended=ended))
         for later in entries:
             if later["left"] == NEVER or later["sendable"][0] == NEVER:
