@@ -6,7 +6,7 @@ TOP      := vy_nbldpc
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint elab test test-model test-cnp test-top soak synth mutants accuracy clean
+.PHONY: all lint elab test test-model test-cnp test-top soak synth pnr mutants accuracy clean
 
 all: lint elab test
 
@@ -30,9 +30,8 @@ test-model:
 test-cnp:
 	$(PYTHON) dv/cnp_tb/run_cnp.py
 
-# Known failures: flow_order_reuse and flow_soak_wagtail (read requests leave by tag, not by age)
 test-top:
-	$(PYTHON) dv/tb/run_top.py --known-fail flow_order_reuse
+	$(PYTHON) dv/tb/run_top.py
 
 # Job-flow cases on more seeds than make test runs
 SOAK_CASES := $(basename $(notdir $(wildcard dv/tests/cases/soak/*.json)))
@@ -53,15 +52,31 @@ SYNTH_DIR := $(abspath $(BUILD))/synth_$(SYNTH_TOP)
 # top with the lanes as black boxes) and timed as one linked netlist
 synth:
 	$(MAKE) -j3 $(addprefix synth-part-,$(SYNTH_PARTS))
-	VY_LIBS="$(STA_LIBS)" VY_TOP=$(SYNTH_TOP) VY_ROOT=$(CURDIR) \
-	  VY_NETLIST="$(foreach part,$(SYNTH_PARTS),$(SYNTH_DIR)/$(part)/results/asap7/$(part)/base/1_2_yosys.v)" \
+	VY_LIBS="$(STA_LIBS)" VY_TOP=$(SYNTH_TOP) VY_ROOT=$(CURDIR) VY_DATA_ONLY=1 \
+	  VY_NETLIST="$(foreach part,$(SYNTH_PARTS),$(SYNTH_DIR)/$(part)/netlist.v)" \
 	  sta -no_init -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log
 	$(PYTHON) syn/check_synth.py $(SYNTH_DIR) $(SYNTH_PARTS)
 
+# The frontend leaves parameters on black-box instances, which the timer cannot read
 synth-part-%:
 	mkdir -p $(SYNTH_DIR)/$*
 	cd $(SYNTH_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  DESIGN_NAME=$* NUM_CORES=$(JOBS) synth > flow.log 2>&1
+	  DESIGN_NAME=$* NUM_CORES=$(JOBS) results/asap7/$*/base/1_2_yosys.v > flow.log 2>&1
+	perl -0pe 's/\b(vy_\w+_lane) #\(.*?\n  \)/$$1/gs' \
+	  $(SYNTH_DIR)/$*/results/asap7/$*/base/1_2_yosys.v > $(SYNTH_DIR)/$*/netlist.v
+
+# Place and route, unit by unit from the same configuration and SDC
+PNR_UNITS ?= vy_vnp_lane vy_cnp_lane vy_ingest vy_mem vy_rrc vy_regs vy_sched vy_synd
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	mkdir -p $(abspath $(BUILD))/pnr_$*
+	cd $(abspath $(BUILD))/pnr_$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$* NUM_CORES=$(JOBS) finish > flow.log 2>&1
+	cd $(abspath $(BUILD))/pnr_$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$* RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl run > pnr_sta.log 2>&1
+	$(PYTHON) syn/check_pnr.py $(abspath $(BUILD))/pnr_$* $*
 
 # Fixed point against floating-point EMS at step 2, 2,000 codewords per point
 accuracy:

@@ -101,6 +101,10 @@ Packets are never interleaved. A status-only packet is presented only while no
 decode packet is pending, so with ready held high it never delays a decode packet.
 The tag of a job is free again once its status beat has been accepted.
 
+Status-only packets leave in the order in which their jobs ended. Jobs that end in
+the same cycle, for example all jobs waiting for a read when every job is aborted,
+go in order of tag, lowest first.
+
 Read requests and responses
 ---------------------------
 
@@ -133,6 +137,28 @@ request. A request stays outstanding until its response arrives, even when its j
 has ended, and the next request for the same tag is held back until then. Responses
 for a tag with no outstanding request, or with another epoch, are dropped and
 counted. ``rd_rsp_ready_o`` is high whenever the block is out of reset.
+
+Request order
+~~~~~~~~~~~~~
+
+Requests are presented in the order in which they were queued, oldest first. A
+request is queued in the first cycle in which it can be sent: its decode has
+failed, no earlier request of its tag is outstanding or still presented, and no
+cancelled request of its tag is still in the queue. A request that waits for the
+response to its tag's previous request is therefore not queued yet, and it holds
+back no other tag. Requests queued in the same cycle are presented lowest tag first.
+The queue holds at most one request per tag.
+
+When a job ends while its request is queued (abort, timeout or any other end), the
+request is cancelled and never presented. It keeps its place until it reaches the
+head of the queue, where it is dropped in one cycle, and only then can a new job on
+the same tag queue a request. A request that is already presented is not withdrawn,
+and neither is one whose job ends in the cycle before it is presented. Such a
+request is sent, stays outstanding until its response, and the pages of its read
+are dropped and counted. Reset clears the queue.
+
+While ``rd_req_ready_i`` is high, a request is presented at most 34 cycles after the
+cycle in which it was queued (the number of tags plus two).
 
 Job outcomes
 ------------
@@ -245,9 +271,9 @@ Firmware writes ``PROF_ROWS``, the degrees and the entries of a profile, then wr
 profile p clears its valid bit. A write or commit to a profile that a live job
 references, or that is committing, gets SLVERR and changes nothing. A commit while
 another profile is committing gets SLVERR. A job references its profile from its
-creation until its status beat is accepted. When a job creation and a write to the
-same profile fall in the same cycle, the creation is taken first and the write gets
-SLVERR.
+creation until its status beat is accepted. The check is made when the write executes
+(see Access order below), and a job created in that cycle already references its
+profile, so the creation is taken first and the write gets SLVERR.
 
 The commit checks the profile and computes its stall pattern and T_iter. It takes at
 most 20,000 cycles. On success the profile becomes valid, ``PROF_TIMING`` is updated
@@ -265,6 +291,84 @@ code  meaning
 6     a zero coefficient
 ====  ===================================================
 
+Access order
+~~~~~~~~~~~~
+
+The slave holds one write and one read at a time, and answers every accepted write
+with exactly one B and every accepted read with exactly one R. A write is accepted in
+the cycle of its last handshake on AW and W (they can come in either order), and a
+read in the cycle of its AR handshake. After its handshake, each of AWREADY, WREADY
+and ARREADY stays low up to and including the cycle in which the response of that
+access is accepted.
+
+An access executes in the cycle after its acceptance. BVALID is raised in the cycle
+after a write executes, and RVALID in the cycle after a read of a register executes
+or two cycles after a read of ``PROF_ENTRY`` executes. Reads of ``PROF_ENTRY`` share the
+table's read port with the commit engine, which has priority. Such a read waits while
+a commit walks its profile (up to 144 cycles in a row) and executes in the first cycle
+the port is free. A write to ``PROF_ENTRY`` accepted from the cycle of such a read's
+acceptance up to the cycle before the read executes is held, and executes in the same
+cycle as the read. Every other access executes in the cycle after its acceptance.
+
+A read returns the value at its acceptance. It sees every write accepted in an earlier
+cycle and answered OKAY, and no write accepted in the same or a later cycle, even when
+that write's B comes before the read's R. For two accesses to one address:
+
+=====================================  ==============================================
+accepted                               the read returns
+=====================================  ==============================================
+read, then write in a later cycle      the old value
+write, then read in a later cycle      the written value, or the old value if the
+                                       write got SLVERR or DECERR
+read and write in the same cycle       the old value
+=====================================  ==============================================
+
+For example, firmware reads ``PROF_ENTRY(1, 0, 0)`` while profile 0 commits and writes
+the same entry in the next cycle. The read waits for the table port and the write
+waits behind it. When the commit leaves the port free, both execute in the same
+cycle, the write's B follows one cycle later, and the read's R one cycle after the B,
+with the entry as it was before the write.
+
+Event cycles
+~~~~~~~~~~~~
+
+The rules that compare events in one cycle, or before and after each other, count
+the cycles below. Y_i is the cycle in which the syndrome result of iteration i of a
+decode is taken, ``Y_i = s + T_head + i T_iter + T_tail - 2`` in the terms of
+``specification.rst``. The end decision of a decode is the Y_i at which it ends.
+
+=======================================  =============================================
+event                                    cycle
+=======================================  =============================================
+job creation                             the cycle in which the first beat of its
+                                         step-0 page is accepted
+read complete                            the cycle in which its last beat is accepted
+register write executed                  the cycle after its acceptance, as above,
+                                         or with the read it waits for (a profile
+                                         write is refused or takes effect then)
+abort mark set                           the cycle after the ``ABORT`` write is executed
+read timer start                         the cycle after the end decision that queues
+                                         the request
+read timer expiry                        the first cycle in which the timer has counted
+                                         ``READ_TIMEOUT`` unfrozen cycles, which is
+                                         ``Y + READ_TIMEOUT + 1`` when nothing freezes it
+                                         (``WAIT_LIMIT`` likewise, never frozen). When
+                                         several jobs reach their limit together, they
+                                         expire one per cycle, lowest tag first, and
+                                         none in a cycle with an error response
+=======================================  =============================================
+
+For example, an ``ABORT`` whose later handshake falls at Y - 2 sets the mark at Y,
+in the same cycle as the end decision. A profile write whose later handshake falls
+one cycle before the first beat of a step-0 page naming that profile is executed in
+the cycle of the job creation, so the creation is taken first and the write gets
+SLVERR.
+
+At every Y_i of a decode whose job carries an abort mark, the decode stops. If Y_i is
+also the end decision that finishes the job (a zero syndrome, or the iteration limit
+at the job's last allowed step), the job ends with its own outcome and its full
+packet. Otherwise the job ends ABORTED with a status-only packet and no request.
+
 Simultaneous requests
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -273,10 +377,17 @@ requests                                                 outcome
 =======================================================  ===========================
 AXI4-Lite read and write to the same register in the     the read returns the old
 same cycle                                               value
-write to a profile and a job creation naming it          creation first, SLVERR
+write to a profile and a job creation naming it in       creation first, SLVERR
+the write's execution cycle
 abort and the decode's end decision in the same cycle    end decision first when it
                                                          finishes the job
 read timer expiry and the read's response                response first
 status-only and decode packet ready together             decode packet first
-two events on one counter                                both counted
+two read requests queued in the same cycle               lower tag presented first
+two jobs with status-only packets ending in the same     lower tag first
+cycle
+end of a job in the cycle before its request is          request sent, pages of its
+presented                                                read dropped
+two events on one counter in the same cycle (timer       both counted, timer expiries
+expiries of two jobs)                                    in consecutive cycles
 =======================================================  ===========================

@@ -35,8 +35,8 @@ Test plan
 
 The cases live in ``dv/tests/cases`` as JSON files with readable seed names. Cases
 built by ``dv/model/gen_vectors.py`` stream codewords through the block, and the
-``jobs_*`` cases are built by ``dv/model/gen_jobs.py`` as scripts of register
-accesses, pages, responses and resets with exact expected outcomes. Every case runs on
+``jobs_*`` and ``race_*`` cases are built by ``dv/model/gen_jobs.py`` as scripts of
+register accesses, pages, responses and resets with exact expected outcomes. Every case runs on
 the same testbench binary.
 
 =======================  ============================================================
@@ -77,6 +77,37 @@ case                     purpose
 ``jobs_reset``           reset in mid-page, mid-decode and mid-packet, outputs low in
                          reset, an access on every port in the first cycle after it,
                          stale-epoch traffic afterwards
+``jobs_request_order``   read requests held at the port while tags 12, 20 and 3 fail
+                         in that order, so they must leave as 12, 20, 3, and
+                         status-only packets of tags 20, 12, 9, 6 and 3 queued behind a
+                         held output, which must leave in that order
+``race_axil``            a read and a write of the same register in one cycle, for
+                         ``READ_TIMEOUT``, a profile entry and a W1C bit of
+                         ``IRQ_STATUS``: the read returns the old value
+``race_profile``         a table write in the cycle of a job creation naming the
+                         profile, and one cycle later: SLVERR, the job decodes with
+                         the old table
+``race_profile_before``  the same write one cycle before the creation: OKAY, valid
+                         cleared, the page ends BAD_PROFILE
+``race_abort_finish``    an abort in the cycle of an end decision that succeeds, and
+                         of one that fails at the job's last step: the job ends with
+                         its own outcome and full packet
+``race_abort_request``   an abort in the cycle of a failed end decision below the
+                         last step: ABORTED, no request
+``race_output``          a status-only and a decode packet both pending when a held
+                         output frees, and a waiting job aborted from 3 cycles before
+                         to 1 cycle after a decode's end decision: decode packet first,
+                         never delayed
+``race_timer``           an error response and a good response in the cycle of the
+                         read timer's expiry: READ_ERROR, and TIMEOUT with the request
+                         closed so that the tag's next request leaves at once
+``race_timer_late``      an error response one cycle after the expiry: TIMEOUT
+``race_counter``         two jobs ended by ``WAIT_LIMIT`` in the same cycle, and with
+                         the second job created one cycle earlier or one or two
+                         cycles later: ``CNT_TIMEOUT`` counts both every time
+``race_commit_read``     a read of a profile entry that waits while another profile
+                         commits, with a write to the same entry in the next cycle:
+                         the read returns the old value
 =======================  ============================================================
 
 Not yet covered: soft steps on the worn profile (its case generator is too slow
@@ -144,7 +175,7 @@ them. It checks:
 Where the specification leaves the outcome free, the model accepts exactly the
 outcomes it allows and follows the one that the job's packet shows:
 
-=============================================  ===========================================
+=============================================  ====================================
 event                                          accepted outcomes
 =============================================  ===========================================
 abort whose write window covers the decode     ABORTED at the decode's step, or the
@@ -182,6 +213,129 @@ answered queue new requests while seven older requests wait behind a stalled req
 port, and the older ones must leave first. ``make soak`` runs the cases in
 ``dv/tests/cases/soak`` on further seeds, with more aborts, tighter timers, worn-only
 traffic and a second reset epoch.
+=======
+for CI so far) and an abort in the exact cycle of a decode start. ``all_tags`` does
+not hold all 32 jobs live at once, because the channel model serves a requested read
+within a few cycles.
+
+The ``race_*`` cases hit the rows of the table of simultaneous requests in
+``interface.rst`` in their exact cycle. The cycle of an end decision comes from the
+decode timing of ``specification.rst`` (``Y = E + T_conv + T_head + I T_iter + T_tail -
+2`` on an idle block), and every case checks with a ``CYCLE`` line that the aimed
+transfer fell in the intended cycle. We take a register access to happen in the cycle
+of its AW and W handshake (AR for a read), and the read timer to expire
+``READ_TIMEOUT`` cycles after the end decision that queued the request.
+``interface.rst`` fixes neither cycle, so both are assumptions of these cases.
+
+Known failures
+--------------
+
+These cases fail on the current RTL and run with ``--known-fail``:
+
+=======================  ============================================================
+case                     seen
+=======================  ============================================================
+``race_commit_read``     the read returns the new value of the entry
+``jobs_request_order``   held requests leave lowest tag first (12, 3, 20), and the
+                         status-only packet of tag 3 leaves before that of tag 6
+``race_abort_request``   the step-1 request is sent and the job ends ABORTED at step 1.
+                         An abort stops the request only when its write is accepted
+                         two or more cycles before the end decision.
+``race_profile_before``  the write gets SLVERR and the job decodes. A write takes
+                         effect before a creation only when it is accepted two or
+                         more cycles earlier.
+``race_timer_late``      the error response still wins (READ_ERROR). It loses from
+                         two cycles after the expiry taken above.
+=======================  ============================================================
+
+The last three depend on the cycles that ``interface.rst`` leaves open. They will
+pass or move once the document fixes when a register write takes effect and when a
+read timer expires.
+
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*/*.sby`` with SymbiYosys. A proof reads the
+RTL through ``read_slang`` with ``-DFORMAL``, so every ``VY_PROVE`` line becomes an
+immediate assertion for the solver, and the same line is a concurrent assertion in
+every Verilator run of the testbenches. Each proof has a small harness that
+instantiates the unit at a reduced size and holds its neighbours to their contract.
+Properties that need a history keep it in a shadow register or counter next to the
+assertion. An undecided or timed-out proof counts as a failure.
+
+========  ========  =====================  ==============================================
+unit      size      run                    properties
+========  ========  =====================  ==============================================
+vy_rrc    4 tags    k-induction, depth 12  at most one outstanding request per tag,
+                    (full proof), and      requests and status-only completions leave
+                    cover to depth 30      in the order they were queued, a request
+                                           queued as soon as it can be sent, one end and
+                                           one status-only completion or decode packet
+                                           per job, a tag free only once its status
+                                           beat is accepted, one holder of a job's data,
+                                           a queued request presented within 6 cycles
+                                           (tags + 2) while the request port is ready,
+                                           both outputs held until accepted
+========  ========  =====================  ==============================================
+
+The ``vy_rrc`` harness lets the neighbours act only on jobs in the state their
+events need, as ``vy_rrc`` asserts in simulation: a page starts a read only of a free
+tag or of a sent request, the data moves from the input to the ready queue, the core
+and the output buffer one holder at a time, and a packet leaves only once the output
+holds it. Its cover run reaches two requests queued in one cycle, three requests
+in the request FIFO, a full status-only FIFO, every job ending in one cycle, a tag reused while its old request is still
+outstanding, and a cancelled request dropped at the head while its tag already
+waits with a new one. Both tasks of ``dv/formal/rrc/vy_rrc.sby`` pass: the proof
+closes by induction in about a minute, and every cover is reached by step 19.
+
+Formal proofs
+-------------
+
+The proofs run under SymbiYosys, which reads the RTL through ``read_slang`` with
+``FORMAL`` defined. Each property is a ``VY_PROVE`` in the RTL or in the harness, so the
+ones in the RTL also run as concurrent assertions in every Verilator test. A harness
+holds the environment assumptions and the reference state, such as a shadow of one
+address.
+
+=========  ===========================  ============================================  ===================
+unit       proof                        properties                                    result
+=========  ===========================  ============================================  ===================
+vy_regs    ``dv/formal/regs/            one B per accepted write and one R per        full proof by
+           vy_regs.sby``, tasks         accepted read, in acceptance order, none      k-induction (depth
+           ``prove`` and ``progress``   without a request; valid and payload held     8) in both tasks
+                                        until ready on B and R; a read of any
+                                        read-write register or profile entry
+                                        returns the value at its acceptance, and
+                                        the reset value after reset (shadow
+                                        address chosen by the solver); unlisted
+                                        bits read 0; every counter event counted; a
+                                        profile write never applied in the cycle
+                                        of a job creation naming it; in
+                                        ``progress``, BVALID within 2 and RVALID
+                                        within 3 cycles of acceptance plus the
+                                        cycles the commit engine keeps the table
+                                        port (runs of at most 3 cycles)
+=========  ===========================  ============================================  ===================
+
+The vy_regs proof leaves the commit engine, the job events and the AXI4-Lite ready
+inputs free, and takes reset at any cycle. Registers that change on their own
+(status, counters, ``IRQ_STATUS``) are not shadowed. The assertions in ``vy_regs_axil``
+and ``vy_regs_file`` also run in every top-level test. The harness properties run in
+Verilator on ``dv/formal/regs/vy_regs_fv_tb.sv``, which drives 200,000 cycles of random
+AXI4-Lite traffic, table-port use and resets through the harness. Its seed picks the
+shadow address, and seeds 1 to 5 cover every choice:
+
+.. code-block:: none
+
+   verilator --binary --timing --assert --timescale 1ns/1ps -F rtl/vy_nbldpc.f \
+     dv/formal/regs/vy_regs_fv.sv dv/formal/regs/vy_regs_fv_tb.sv \
+     --top-module vy_regs_fv_tb -Mdir build/fv_regs -o vy_regs_fv_tb
+   build/fv_regs/vy_regs_fv_tb +seed=1
+
+The proof was run with ``sby -f dv/formal/regs/vy_regs.sby`` from the repository root,
+and the random run with seeds 1 to 5, all passing. ``make formal`` runs every
+``dv/formal/*/*.sby``.
 
 Invariants
 ----------
