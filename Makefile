@@ -37,8 +37,7 @@ test-top:
 SOAK_CASES := $(basename $(notdir $(wildcard dv/tests/cases/soak/*.json)))
 
 soak:
-	$(PYTHON) dv/tb/run_top.py --build $(BUILD) --known-fail soak/flow_soak_wagtail \
-	  $(addprefix soak/,$(SOAK_CASES))
+	$(PYTHON) dv/tb/run_top.py --build $(BUILD) $(addprefix soak/,$(SOAK_CASES))
 
 # Slow-corner libraries of the standard cells and the memory macros
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM

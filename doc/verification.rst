@@ -208,9 +208,10 @@ depends on the seed, which is why ``flow_grosbeak`` checks it.
 ``flow_grosbeak`` (32 live jobs and a full request queue, ``WAIT_LIMIT``, failing unless
 all 32 jobs were live at once) and ``flow_linnet`` (reset under traffic, both timers),
 each in under a minute of simulation, and ``flow_order_reuse``, a directed case from
-the first failure this test found: two tags whose earlier requests have long been
-answered queue new requests while seven older requests wait behind a stalled request
-port, and the older ones must leave first. ``make soak`` runs the cases in
+the first failure this test found, on the RTL that still sent requests lowest tag
+first: two tags whose earlier requests have long been answered queue new requests
+while seven older requests wait behind a stalled request port, and the older ones must
+leave first. ``make soak`` runs the cases in
 ``dv/tests/cases/soak`` on further seeds, with more aborts, tighter timers, worn-only
 traffic and a second reset epoch.
 =======
