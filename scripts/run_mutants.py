@@ -3,15 +3,17 @@
 
 import argparse
 import csv
+import importlib.util
 import json
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -19,7 +21,14 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 COPIED = ["rtl", "dv/tb", "dv/cnp_tb", "dv/mutants/commit_tb"]
 MAX_WAIVERS = 2
 
-# The C++ is compiled without optimization: a mutant build is run once on a short case,
+# A row's line may have moved since the draw: the old text is looked for this far
+# around the recorded line first, then anywhere in its file, then in its unit folder
+NEAR_LINES = 40
+
+# Memory of one top-level mutant build while it compiles, for the default build count
+BUILD_MEMORY = 2.5 * 2**30
+
+# The C++ is compiled without optimization: a mutant binary runs only one short case,
 # so compile time matters far more than simulation speed
 FAST_BUILD = ["-O1", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 TOP_FLAGS = ["--binary", "--timing", "--assert", *FAST_BUILD, "--x-assign", "unique",
@@ -34,6 +43,15 @@ UNIT_SOURCES = {
     "commit": ["rtl/pkg/vy_pkg.sv", "rtl/pkg/vy_gf_pkg.sv", "rtl/sched/vy_sched_commit.sv",
                "dv/mutants/commit_tb/tb_commit.sv"],
 }
+UNIT_GENERATORS = {"cnp": Path("dv/cnp_tb/gen_cnp_vectors.py"),
+                   "ecn": Path("dv/cnp_tb/gen_cnp_vectors.py"),
+                   "commit": Path("dv/mutants/commit_tb/gen_commit_vectors.py")}
+
+# Results that fail the run unless the row carries a waiver
+FAILING = {"survived", "not applied", "error"}
+
+# Lines of a simulation log that show a check of the testbench or the design failing
+CHECK_FAILED = re.compile(r"^(FAIL |RESULT \S+ FAIL)|ERROR|%Error|%Fatal|no progress", re.M)
 
 
 def log_tail(text, count=3):
@@ -52,6 +70,7 @@ def run(command, cwd, timeout, log, env=None):
         if isinstance(output, bytes):
             output = output.decode(errors="replace")
         code = None
+    log.parent.mkdir(parents=True, exist_ok=True)
     log.write_text(output)
     return code, output
 
@@ -88,7 +107,89 @@ class MemorySampler(threading.Thread):
             self.peak = max(self.peak, self.total_rss())
 
 
-# Trees and builds
+def available_memory():
+    try:
+        for line in Path("/proc/meminfo").read_text().splitlines():
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) * 1024
+    except OSError:
+        pass
+    return 0
+
+
+# Locating and applying a row
+
+def unit_files(source, file):
+    folder = (source / file).parent
+    return sorted(path for path in folder.glob("*.sv") if path != source / file)
+
+
+def locate(source, row):
+    """Finds the row's old text: returns (file, line, note) or (None, None, reason)."""
+    recorded = int(row["line"])
+    old = row["old"]
+
+    def matches(path):
+        if not path.is_file():
+            return []
+        lines = path.read_text().split("\n")
+        return [number for number, text in enumerate(lines, 1) if text.strip() == old]
+
+    own = matches(source / row["file"])
+    near = [number for number in own if abs(number - recorded) <= NEAR_LINES]
+    if near or own:
+        number = min(near or own, key=lambda found: abs(found - recorded))
+        note = "" if number == recorded else f"moved to line {number}"
+        if len(own) > 1 and number != recorded:
+            note += f" (the text is on {len(own)} lines of the file, the nearest was taken)"
+        return row["file"], number, note
+    found = [(path, number) for path in unit_files(source, row["file"]) for number in matches(path)]
+    if not found:
+        return None, None, f"'{old}' is not in {row['file']} nor in its unit folder"
+    files = {path for path, _ in found}
+    if len(files) > 1:
+        names = ", ".join(str(path.relative_to(source)) for path in sorted(files))
+        return None, None, f"'{old}' is gone from {row['file']} and is in several files: {names}"
+    path, number = min(found, key=lambda item: abs(item[1] - recorded))
+    relative = str(path.relative_to(source))
+    note = f"moved to {relative}:{number}"
+    if len(found) > 1:
+        note += f" (the text is on {len(found)} lines of the file, the nearest was taken)"
+    return relative, number, note
+
+
+def apply_fault(tree, file, number, row):
+    path = tree / file
+    lines = path.read_text().split("\n")
+    text = lines[number - 1]
+    if text.strip() != row["old"]:
+        return f"{file}:{number} no longer reads '{row['old']}'"
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    return ""
+
+
+def make_tree(source, tree):
+    if tree.exists():
+        shutil.rmtree(tree)
+    for folder in COPIED:
+        if (source / folder).is_dir():
+            shutil.copytree(source / folder, tree / folder)
+
+
+def bench_of(test):
+    kind, name = test.split(":", 1)
+    if kind == "top":
+        return "top", name
+    if kind == "cnp":
+        return ("ecn" if name.startswith("ecn_") else "cnp"), name
+    if kind == "commit":
+        return "commit", name
+    raise ValueError(f"unknown test kind in '{test}'")
+
+
+# Builds
 
 def build_env(build_dir):
     env = dict(os.environ)
@@ -103,94 +204,81 @@ def build_env(build_dir):
     return env
 
 
-def make_tree(source, tree):
-    if tree.exists():
-        shutil.rmtree(tree)
-    for folder in COPIED:
-        if (source / folder).is_dir():
-            shutil.copytree(source / folder, tree / folder)
+class Builder:
+    """Runs builds, at most `slots` at once, each through an optional command prefix."""
 
+    def __init__(self, env, slots, make_jobs, prefix, timeout):
+        self.env = env
+        self.slots = threading.Semaphore(slots)
+        self.make_jobs = make_jobs
+        self.prefix = prefix
+        self.timeout = timeout
 
-def apply_fault(tree, row):
-    path = tree / row["file"]
-    if not path.is_file():
-        return "line gone", f"{row['file']} does not exist"
-    lines = path.read_text().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line gone", f"line {number} no longer reads '{row['old']}'"
-    text = lines[number - 1]
-    indent = text[:len(text) - len(text.lstrip())]
-    lines[number - 1] = indent + row["new"]
-    path.write_text("\n".join(lines))
-    return None, ""
-
-
-def bench_of(test):
-    kind, name = test.split(":", 1)
-    if kind == "top":
-        return "top", name
-    if kind == "cnp":
-        return ("ecn" if name.startswith("ecn_") else "cnp"), name
-    if kind == "commit":
-        return "commit", name
-    raise ValueError(f"unknown test kind in '{test}'")
-
-
-def build(tree, bench, env, timeout, jobs):
-    obj = tree / f"obj_{bench}"
-    log = tree / f"build_{bench}.log"
-    make_jobs = ["-j", str(jobs)]
-    if bench == "top":
-        command = ["verilator", *make_jobs, *TOP_FLAGS, "-Mdir", obj.name]
-        binary = obj / "tb_top"
-    else:
+    def command(self, tree, bench):
+        make_jobs = ["-j", str(self.make_jobs)]
+        if bench == "top":
+            return [*make_jobs, *TOP_FLAGS, "-Mdir", "obj_top"], tree / "obj_top" / "tb_top"
         top = UNIT_BENCHES[bench]
         sources = [str(path.relative_to(tree)) for pattern in UNIT_SOURCES[bench]
                    for path in sorted(tree.glob(pattern))]
-        command = ["verilator", *make_jobs, "--binary", "--timing", "--assert", *FAST_BUILD,
-                   "--timescale", "1ns/1ps", "-Wno-fatal", "--top-module", top, "-Mdir", obj.name,
-                   "-o", top, "+incdir+rtl/common", *sources]
-        binary = obj / top
-    start = time.monotonic()
-    code, output = run(command, tree, timeout, log, env)
-    seconds = time.monotonic() - start
-    if code is None:
-        return None, f"build timed out after {timeout} s", seconds
-    if code != 0 or not binary.is_file():
-        first = next((line for line in output.splitlines() if "%Error" in line or "error:" in line),
+        command = [*make_jobs, "--binary", "--timing", "--assert", *FAST_BUILD,
+                   "--timescale", "1ns/1ps", "-Wno-fatal", "--top-module", top, "-Mdir",
+                   f"obj_{bench}", "-o", top, "+incdir+rtl/common", *sources]
+        return command, tree / f"obj_{bench}" / top
+
+    def build(self, tree, bench):
+        """Returns (binary, status, detail, seconds) with status ok, no build or error."""
+        arguments, binary = self.command(tree, bench)
+        with self.slots:
+            start = time.monotonic()
+            code, output = run([*self.prefix, "verilator", *arguments], tree, self.timeout,
+                               tree / f"build_{bench}.log", self.env)
+            seconds = time.monotonic() - start
+        if code is None:
+            return None, "error", f"build ran out of {self.timeout} s", seconds
+        if code == 0 and binary.is_file():
+            return binary, "ok", "", seconds
+        # Only Verilator's own complaint about the source counts as a mutant that does not
+        # build; a compiler killed by the machine is an error of the run
+        verilator_error = next((line for line in output.splitlines()
+                                if line.startswith("%Error") and "Exiting due to" not in line), "")
+        if verilator_error and code > 0:
+            return None, "no build", verilator_error.strip()[:200], seconds
+        first = next((line for line in output.splitlines() if "error" in line.lower()),
                      log_tail(output))
-        return None, first.strip(), seconds
-    return binary, "", seconds
+        return None, "error", f"build exit {code}: {first.strip()[:200]}", seconds
 
 
 # Vectors, made once from the unchanged model
 
-def top_vectors(source, build_dir, cases, timeout):
-    made = {}
-    for name in cases:
-        case_file = source / "dv" / "tests" / "cases" / f"{name}.json"
-        out = build_dir / "vectors" / name
-        if not case_file.is_file():
-            made[name] = (None, f"no case file {case_file}")
-            continue
-        command = [sys.executable, str(source / "dv" / "model" / "gen_vectors.py"),
-                   "--case", str(case_file), "--out", str(out)]
-        code, output = run(command, source, timeout, build_dir / f"gen_{name}.log")
-        if code != 0:
-            made[name] = (None, f"vector generation failed: {log_tail(output, 1)}")
-            continue
-        made[name] = ((out, json.loads(case_file.read_text())), "")
-    return made
+def top_generators(source):
+    spec = importlib.util.spec_from_file_location("run_top", source / "dv" / "tb" / "run_top.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module.GENERATOR, module.GENERATORS
 
 
-def unit_vectors(source, build_dir, generator, names, timeout):
-    out = build_dir / f"{generator.stem}"
+def top_vectors(source, build_dir, name, timeout):
+    case_file = source / "dv" / "tests" / "cases" / f"{name}.json"
+    if not case_file.is_file():
+        return None, f"no case file {case_file}"
+    case = json.loads(case_file.read_text())
+    default, named = top_generators(source)
+    generator = named.get(case.get("generator"), default)
+    out = build_dir / "vectors" / name
+    command = [sys.executable, str(generator), "--case", str(case_file), "--out", str(out)]
+    code, output = run(command, source, timeout, build_dir / "vectors" / f"{name}.gen.log")
+    if code != 0:
+        return None, f"vector generation failed: {log_tail(output, 1)}"
+    return (out, case), ""
+
+
+def unit_vectors(source, build_dir, bench, names, timeout):
+    generator = UNIT_GENERATORS[bench]
+    out = build_dir / "vectors" / generator.stem
     out.mkdir(parents=True, exist_ok=True)
-    if not names:
-        return {}
     command = [sys.executable, str(source / generator), "--out", str(out), "--only", *sorted(names)]
-    code, output = run(command, source, timeout, build_dir / f"{generator.stem}.log")
+    code, output = run(command, source, timeout, build_dir / "vectors" / f"{generator.stem}.log")
     made = {name: (None, f"vector generation failed: {log_tail(output, 1)}") for name in names}
     if code == 0 and (out / "manifest.txt").is_file():
         for line in (out / "manifest.txt").read_text().splitlines():
@@ -203,7 +291,7 @@ def unit_vectors(source, build_dir, generator, names, timeout):
 # Tests
 
 def run_test(binary, bench, name, vectors, seed, log, timeout):
-    """Returns (passed, detail), or (None, detail) when the test ran out of time."""
+    """Returns (outcome, detail): pass, fail (a check failed), crash or timeout."""
     if bench == "top":
         directory, case = vectors
         command = [str(binary), f"+vectors={directory}", f"+seed={seed}", f"+case={name}",
@@ -216,7 +304,7 @@ def run_test(binary, bench, name, vectors, seed, log, timeout):
                    f"+vectors={path}", f"+test={name}"]
     code, output = run(command, binary.parent, timeout, log)
     if code is None:
-        return None, f"ran out of {timeout} s"
+        return "timeout", f"ran out of {timeout} s"
     if bench == "top":
         summary = next((line for line in reversed(output.splitlines())
                         if line.startswith(("PASS ", "FAIL "))), "")
@@ -225,11 +313,24 @@ def run_test(binary, bench, name, vectors, seed, log, timeout):
         match = re.search(rf"^RESULT {re.escape(name)} (PASS|FAIL) ?(.*)$", output, re.M)
         summary = match.group(0) if match else ""
         passed = code == 0 and bool(match) and match.group(1) == "PASS"
+    check = CHECK_FAILED.search(output)
     first_error = next((line for line in output.splitlines()
                         if "ERROR" in line or "%Error" in line or "%Fatal" in line
                         or "no progress" in line), "")
-    detail = first_error.strip() or summary or f"exit {code}"
-    return passed, detail[:200]
+    detail = (first_error.strip() or summary or f"exit {code}")[:200]
+    if passed:
+        return "pass", detail
+    if check:
+        return "fail", detail
+    return "crash", f"exit {code} without a failed check: {log_tail(output, 1)[:160]}"
+
+
+def print_table(rows, results):
+    print()
+    print(f"{'id':4s}  {'test':28s}  {'result':11s}  {'time':>6s}  detail")
+    for row in rows:
+        result, detail, seconds = results[row["id"]]
+        print(f"{row['id']:4s}  {row['test']:28s}  {result:11s}  {seconds:5.0f}s  {detail}")
 
 
 def main():
@@ -238,28 +339,24 @@ def main():
                         help="build folder, outside the repository")
     parser.add_argument("--source", type=Path, default=ROOT, help="tree to copy")
     parser.add_argument("--table", type=Path, default=TABLE)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="mutants at once")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="mutants in flight at once")
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="builds at once, default from the cores and the free memory")
+    parser.add_argument("--build-prefix", default="",
+                        help="command that every build is run through, e.g. a slot lock")
     parser.add_argument("--only", nargs="*", default=[], help="row ids to run")
+    parser.add_argument("--locate", action="store_true",
+                        help="only report where each row's line is found in the source tree")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--gen-timeout", type=int, default=1800)
     parser.add_argument("--keep", action="store_true", help="keep the mutant trees")
-    parser.add_argument("--base-only", action="store_true",
-                        help="only build and test the unchanged tree")
     args = parser.parse_args()
 
     source = args.source.resolve()
     build_dir = args.build.resolve()
-    copied = [source / folder for folder in COPIED]
-    if build_dir == source or any(build_dir == folder or folder in build_dir.parents
-                                  for folder in copied):
-        print("the build folder must not be the source tree or inside a copied folder")
-        print("0 passed, 1 failed")
-        return 1
-    build_dir.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
-    sampler = MemorySampler()
-    sampler.start()
 
     with args.table.open(newline="") as handle:
         rows = list(csv.DictReader(handle))
@@ -269,116 +366,138 @@ def main():
         print("no rows to run")
         print("0 passed, 1 failed")
         return 1
-    waived = [row["id"] for row in rows if row.get("waiver", "").strip()]
+
+    # Where every row applies
+    places = {row["id"]: locate(source, row) for row in rows}
+    moved = [(row, places[row["id"]]) for row in rows if places[row["id"]][2]]
+    for row, (file, number, note) in moved:
+        where = f"{row['file']}:{row['line']}"
+        print(f"{row['id']}: {where} {note}" if file else f"{row['id']}: {where} not found, {note}")
+    if args.locate:
+        lost = sum(1 for _, (file, _, _) in moved if file is None)
+        print(f"{len(rows) - len(moved)} rows in place, {len(moved) - lost} moved, {lost} not found")
+        print(f"{len(rows) - lost} passed, {lost} failed")
+        return 1 if lost else 0
+
+    copied = [source / folder for folder in COPIED]
+    if build_dir == source or any(build_dir == folder or folder in build_dir.parents
+                                  for folder in copied):
+        print("the build folder must not be the source tree or inside a copied folder")
+        print("0 passed, 1 failed")
+        return 1
+    waived = {row["id"] for row in rows if row.get("waiver", "").strip()}
     if len(waived) > MAX_WAIVERS:
         print(f"{len(waived)} waivers in the table, at most {MAX_WAIVERS} are allowed")
         print(f"0 passed, {len(rows)} failed")
         return 1
+    build_dir.mkdir(parents=True, exist_ok=True)
+    sampler = MemorySampler()
+    sampler.start()
 
-    env = build_env(build_dir)
+    cores = os.cpu_count() or 1
+    build_jobs = args.build_jobs or max(1, min(cores // 2, int(available_memory() // BUILD_MEMORY)))
+    builder = Builder(build_env(build_dir), build_jobs, max(2, cores // build_jobs),
+                      shlex.split(args.build_prefix), args.build_timeout)
+    print(f"{len(rows)} rows, {args.jobs} in flight, {build_jobs} builds at once "
+          f"with {builder.make_jobs} compile jobs each", flush=True)
+
     tests = {}
     for row in rows:
         bench, name = bench_of(row["test"])
         tests.setdefault(bench, set()).add(name)
-    top_names = sorted(tests.get("top", set()))
-    cnp_names = tests.get("ecn", set()) | tests.get("cnp", set())
-    vectors = {("top", name): item for name, item in
-               top_vectors(source, build_dir, top_names, args.gen_timeout).items()}
-    generators = [("cnp", Path("dv/cnp_tb/gen_cnp_vectors.py"), cnp_names),
-                  ("commit", Path("dv/mutants/commit_tb/gen_commit_vectors.py"),
-                   tests.get("commit", set()))]
-    for kind, generator, names in generators:
-        for name, item in unit_vectors(source, build_dir, generator, names, args.gen_timeout).items():
-            vectors[bench_of(f"{kind}:{name}")] = item
 
-    # Unchanged tree first: every named test must pass on it, and it fills the cache
+    # Vectors and the unchanged builds at the same time
     base = build_dir / "base"
     make_tree(source, base)
-    reference = {}
-    ready = True
-    make_jobs = max(1, (os.cpu_count() or 1))
-    with ThreadPoolExecutor(len(tests)) as pool:
-        builds = {bench: pool.submit(build, base, bench, env, args.build_timeout, make_jobs)
-                  for bench in tests}
-        builds = {bench: future.result() for bench, future in builds.items()}
-    def base_test(bench, name, binary, item):
+    pool = ThreadPoolExecutor(max(4, args.jobs + len(tests)))
+    base_builds = {bench: pool.submit(builder.build, base, bench)
+                   for bench in sorted(tests, key=lambda bench: bench != "top")}
+    vector_jobs = {("top", name): pool.submit(top_vectors, source, build_dir, name, args.gen_timeout)
+                   for name in sorted(tests.get("top", ()))}
+    unit_jobs = [pool.submit(unit_vectors, source, build_dir, bench, names, args.gen_timeout)
+                 for bench, names in tests.items() if bench != "top"]
+    vectors = {key: future.result() for key, future in vector_jobs.items()}
+    for bench, future in zip([bench for bench in tests if bench != "top"], unit_jobs):
+        for name, item in future.result().items():
+            vectors[(bench, name)] = item
+
+    # Every named test must pass on the unchanged tree before a mutant can be judged
+    def base_build(bench):
+        binary, status, detail, seconds = base_builds[bench].result()
+        with printed_lock:
+            if bench not in printed:
+                printed.add(bench)
+                print(f"base build {bench}: {status} ({seconds:.0f} s) {detail}", flush=True)
+        return binary, detail
+
+    printed, printed_lock = set(), threading.Lock()
+
+    def base_test(bench, name):
+        binary, detail = base_build(bench)
+        item, problem = vectors[(bench, name)]
+        if binary is None or item is None:
+            return None, problem or detail
         test_start = time.monotonic()
-        passed, detail = run_test(binary, bench, name, item, args.seed,
-                                  build_dir / f"base_{bench}_{name}.log", 3600)
-        return passed, detail, time.monotonic() - test_start
+        outcome, detail = run_test(binary, bench, name, item, args.seed,
+                                   build_dir / "logs" / f"base_{bench}_{name}.log", 3600)
+        took = time.monotonic() - test_start
+        print(f"base {bench}:{name}: {outcome} ({took:.0f} s) {detail}", flush=True)
+        return (took if outcome == "pass" else None), detail
 
-    runs = {}
-    with ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        for bench, names in sorted(tests.items()):
-            binary, error, seconds = builds[bench]
-            print(f"base build {bench}: {'ok' if binary else error} ({seconds:.0f} s)", flush=True)
-            for name in sorted(names):
-                item, problem = vectors[(bench, name)]
-                if binary is None or item is None:
-                    print(f"base {bench}:{name}: cannot run, {problem or error}")
-                    ready = False
-                    continue
-                runs[(bench, name)] = pool.submit(base_test, bench, name, binary, item)
-        for (bench, name), future in sorted(runs.items()):
-            passed, detail, took = future.result()
-            reference[(bench, name)] = took
-            print(f"base {bench}:{name}: {'PASS' if passed else 'FAIL'} ({took:.0f} s) {detail}",
-                  flush=True)
-            ready = ready and bool(passed)
-    if not ready:
-        print("the unchanged tree fails a named test, so no mutant can be judged")
-        print(f"0 passed, {len(rows)} failed")
-        return 1
-
-    if args.base_only:
-        print(f"base: every named test passes ({time.monotonic() - start:.0f} s)")
-        print(f"{len(reference)} passed, 0 failed")
-        return 0
+    reference = {key: pool.submit(base_test, *key) for key in vectors}
 
     def judge(row):
-        tree = build_dir / row["id"]
         bench, name = bench_of(row["test"])
+        file, number, note = places[row["id"]]
+        if file is None:
+            return "not applied", note, 0.0
+        tree = build_dir / row["id"]
         make_tree(source, tree)
-        status, detail = apply_fault(tree, row)
-        if status:
-            return status, detail, 0.0
+        problem = apply_fault(tree, file, number, row)
+        if problem:
+            return "not applied", problem, 0.0
+        # After the unchanged build, whose objects fill the compiler cache
+        if base_build(bench)[0] is None:
+            return "error", f"the unchanged tree does not build for {row['test']}", 0.0
         mutant_start = time.monotonic()
-        binary, error, _ = build(tree, bench, env, args.build_timeout, max(2, make_jobs // args.jobs))
+        binary, status, detail, _ = builder.build(tree, bench)
         if binary is None:
-            outcome = ("timeout" if "timed out" in error else "build error"), error
-        else:
-            limit = int(max(300, 20 * reference[(bench, name)]))
-            passed, detail = run_test(binary, bench, name, vectors[(bench, name)][0], args.seed,
-                                      tree / f"{name}.log", limit)
-            outcome = {True: "survived", False: "killed", None: "timeout"}[passed], detail
+            return status, detail, time.monotonic() - mutant_start
+        took, problem = reference[(bench, name)].result()
+        if took is None:
+            return "error", f"the unchanged tree fails {row['test']}: {problem}", 0.0
+        limit = int(max(600, 10 * took))
+        outcome, detail = run_test(binary, bench, name, vectors[(bench, name)][0], args.seed,
+                                   build_dir / "logs" / f"{row['id']}_{name}.log", limit)
         if not args.keep:
             shutil.rmtree(tree, ignore_errors=True)
-        return outcome[0], outcome[1], time.monotonic() - mutant_start
+        result = {"pass": "survived", "fail": "killed"}.get(outcome, "error")
+        if outcome in ("crash", "timeout"):
+            detail = f"{outcome}: {detail}"
+        return result, detail, time.monotonic() - mutant_start
 
+    # Top-level rows first, since their builds are the longest
+    order = sorted(rows, key=lambda row: (bench_of(row["test"])[0] != "top", row["id"]))
+    futures = {row["id"]: pool.submit(judge, row) for row in order}
     results = {}
-    with ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        futures = {pool.submit(judge, row): row for row in rows}
-        for future in as_completed(futures):
-            row = futures[future]
-            status, detail, seconds = future.result()
-            results[row["id"]] = status
-            waiver = "  (waived)" if row["id"] in waived and status != "killed" else ""
-            print(f"{row['id']} {status:11s} {row['test']:28s} {seconds:5.0f} s  "
-                  f"{row['file']}:{row['line']}  {detail}{waiver}", flush=True)
-
+    for row in order:
+        status, detail, seconds = futures[row["id"]].result()
+        if status == "survived" and row["id"] in waived:
+            status, detail = "waived", f"{status}: {row['waiver']}"
+        results[row["id"]] = (status, detail, seconds)
+        print(f"{row['id']} {status}  {row['test']}  ({seconds:.0f} s)  {detail}", flush=True)
+    pool.shutdown()
     sampler.done.set()
+
+    print_table(rows, results)
     counts = {}
-    for status in results.values():
+    for status, _, _ in results.values():
         counts[status] = counts.get(status, 0) + 1
-    passed = sum(1 for row in rows if results[row["id"]] == "killed")
-    waived_failures = [row["id"] for row in rows
-                       if results[row["id"]] != "killed" and row["id"] in waived]
-    failed = len(rows) - passed - len(waived_failures)
+    failed = sum(1 for status, _, _ in results.values() if status in FAILING)
     summary = ", ".join(f"{count} {status}" for status, count in sorted(counts.items()))
-    print(f"summary: {summary}; {len(waived_failures)} waived; "
-          f"{time.monotonic() - start:.0f} s with {args.jobs} jobs; "
-          f"peak memory {sampler.peak / 2**30:.1f} GiB")
-    print(f"{passed} passed, {failed} failed")
+    print(f"summary: {summary}; {time.monotonic() - start:.0f} s with {args.jobs} in flight and "
+          f"{build_jobs} builds at once; peak memory {sampler.peak / 2**30:.1f} GiB")
+    print(f"{len(rows) - failed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
 
