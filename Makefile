@@ -60,8 +60,12 @@ accuracy:
 	$(PYTHON) dv/model/accuracy.py --snr 10.0 10.2 10.4 10.6
 	$(PYTHON) dv/model/accuracy.py --snr 9.6 9.8 --seed 2027
 
+# Every mutant is built on its own copy of the tree, a few builds at once within the
+# free memory; MUTANT_FLAGS takes e.g. --only m02 m08 or --build-prefix CMD
+MUTANT_FLAGS ?=
+
 mutants:
-	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS) --build $(abspath $(BUILD))/mutants
+	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS) --build $(abspath $(BUILD))/mutants $(MUTANT_FLAGS)
 
 clean:
 	rm -rf $(BUILD)

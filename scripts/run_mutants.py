@@ -53,6 +53,9 @@ FAILING = {"survived", "not applied", "error"}
 # Lines of a simulation log that show a check of the testbench or the design failing
 CHECK_FAILED = re.compile(r"^(FAIL |RESULT \S+ FAIL)|ERROR|%Error|%Fatal|no progress", re.M)
 
+# Messages of a testbench that could not read its vectors, which no mutant can cause
+CANNOT_RUN = re.compile(r"cannot open|is required|unknown operation|unknown action|too few fields")
+
 
 def log_tail(text, count=3):
     lines = [line for line in text.splitlines() if line.strip()]
@@ -135,27 +138,34 @@ def locate(source, row):
         lines = path.read_text().split("\n")
         return [number for number, text in enumerate(lines, 1) if text.strip() == old]
 
+    # A text on several lines is only taken when one of them is clearly the nearest
+    def pick(numbers, limit):
+        ranked = sorted(numbers, key=lambda found: abs(found - recorded))
+        if len(ranked) == 1:
+            return ranked[0]
+        best, second = (abs(found - recorded) for found in ranked[:2])
+        return ranked[0] if best <= limit and best < second else None
+
     own = matches(source / row["file"])
-    near = [number for number in own if abs(number - recorded) <= NEAR_LINES]
-    if near or own:
-        number = min(near or own, key=lambda found: abs(found - recorded))
-        note = "" if number == recorded else f"moved to line {number}"
-        if len(own) > 1 and number != recorded:
-            note += f" (the text is on {len(own)} lines of the file, the nearest was taken)"
-        return row["file"], number, note
-    found = [(path, number) for path in unit_files(source, row["file"]) for number in matches(path)]
+    if own:
+        number = pick(own, NEAR_LINES)
+        if number is None:
+            lines = ", ".join(str(found) for found in own)
+            return None, None, f"'{old}' is on lines {lines} of {row['file']}, none clearly the one"
+        return row["file"], number, "" if number == recorded else f"moved to line {number}"
+    found = {}
+    for path in unit_files(source, row["file"]):
+        numbers = matches(path)
+        if numbers:
+            found[str(path.relative_to(source))] = numbers
     if not found:
         return None, None, f"'{old}' is not in {row['file']} nor in its unit folder"
-    files = {path for path, _ in found}
-    if len(files) > 1:
-        names = ", ".join(str(path.relative_to(source)) for path in sorted(files))
-        return None, None, f"'{old}' is gone from {row['file']} and is in several files: {names}"
-    path, number = min(found, key=lambda item: abs(item[1] - recorded))
-    relative = str(path.relative_to(source))
-    note = f"moved to {relative}:{number}"
-    if len(found) > 1:
-        note += f" (the text is on {len(found)} lines of the file, the nearest was taken)"
-    return relative, number, note
+    if len(found) > 1 or len(next(iter(found.values()))) > 1:
+        places = ", ".join(f"{file}:{number}" for file, numbers in sorted(found.items())
+                           for number in numbers)
+        return None, None, f"'{old}' is gone from {row['file']} and is on several lines: {places}"
+    (file, (number,)), = found.items()
+    return file, number, f"moved to {file}:{number}"
 
 
 def apply_fault(tree, file, number, row):
@@ -290,7 +300,40 @@ def unit_vectors(source, build_dir, bench, names, timeout):
 
 # Tests
 
-def run_test(binary, bench, name, vectors, seed, log, timeout):
+def run_until_check(command, cwd, timeout, log):
+    """Runs a simulation and stops it at its first failed check, since that decides the
+    row and a mutant often leaves the testbench waiting out long bounds afterwards.
+    Returns (exit code or None on time-out, output)."""
+    # Line-buffered, so that the failing line arrives when it is printed
+    if shutil.which("stdbuf"):
+        command = ["stdbuf", "-oL", *command]
+    process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, errors="replace")
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        process.kill()
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    lines = []
+    for line in process.stdout:
+        lines.append(line)
+        if CHECK_FAILED.search(line) and not CANNOT_RUN.search(line):
+            process.kill()
+            lines.append("(stopped at the first failed check)\n")
+            break
+    process.stdout.close()
+    code = process.wait()
+    timer.cancel()
+    output = "".join(lines)
+    log.parent.mkdir(parents=True, exist_ok=True)
+    log.write_text(output)
+    return (None if expired.is_set() else code), output
+
+
+def run_test(binary, bench, name, vectors, seed, log, timeout, stop_early=False):
     """Returns (outcome, detail): pass, fail (a check failed), crash or timeout."""
     if bench == "top":
         directory, case = vectors
@@ -302,7 +345,10 @@ def run_test(binary, bench, name, vectors, seed, log, timeout):
         path, test_seed = vectors
         command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{test_seed}",
                    f"+vectors={path}", f"+test={name}"]
-    code, output = run(command, binary.parent, timeout, log)
+    if stop_early:
+        code, output = run_until_check(command, binary.parent, timeout, log)
+    else:
+        code, output = run(command, binary.parent, timeout, log)
     if code is None:
         return "timeout", f"ran out of {timeout} s"
     if bench == "top":
@@ -320,6 +366,8 @@ def run_test(binary, bench, name, vectors, seed, log, timeout):
     detail = (first_error.strip() or summary or f"exit {code}")[:200]
     if passed:
         return "pass", detail
+    if CANNOT_RUN.search(output):
+        return "crash", f"the testbench cannot run: {detail}"
     if check:
         return "fail", detail
     return "crash", f"exit {code} without a failed check: {log_tail(output, 1)[:160]}"
@@ -468,7 +516,8 @@ def main():
             return "error", f"the unchanged tree fails {row['test']}: {problem}", 0.0
         limit = int(max(600, 10 * took))
         outcome, detail = run_test(binary, bench, name, vectors[(bench, name)][0], args.seed,
-                                   build_dir / "logs" / f"{row['id']}_{name}.log", limit)
+                                   build_dir / "logs" / f"{row['id']}_{name}.log", limit,
+                                   stop_early=True)
         if not args.keep:
             shutil.rmtree(tree, ignore_errors=True)
         result = {"pass": "survived", "fail": "killed"}.get(outcome, "error")
