@@ -518,6 +518,7 @@ def main():
         outcome, detail = run_test(binary, bench, name, vectors[(bench, name)][0], args.seed,
                                    build_dir / "logs" / f"{row['id']}_{name}.log", limit,
                                    stop_early=True)
+        shutil.copy(tree / f"build_{bench}.log", build_dir / "logs" / f"{row['id']}_build.log")
         if not args.keep:
             shutil.rmtree(tree, ignore_errors=True)
         result = {"pass": "survived", "fail": "killed"}.get(outcome, "error")
