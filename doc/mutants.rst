@@ -2,9 +2,9 @@ Mutation testing
 ================
 
 We check the testbenches by planting faults in the RTL and counting how many of
-them a test catches. Every mutant is a deliberate bug of one line, applied to a copy
-of the tree in a build folder. The repository's RTL is never changed, and no mutant
-exists as a define or a parameter of the design.
+them a test catches. Every mutant is a deliberate test bug of one line, applied to a
+copy of the tree in a build folder. The repository's RTL is never changed, and no
+mutant exists as a define or a parameter of the design.
 
 The table
 ---------
@@ -15,7 +15,7 @@ The table
 column      meaning
 ==========  ==================================================================
 id          ``m01``, ``m02``, ... in order of the draw
-file, line  the mutated line of the RTL
+file, line  the mutated line of the RTL when the table was drawn
 old, new    the line's text before and after the fault, without indentation
 operator    the fault operator, from the list below
 kind        ``control`` (FSMs, valid and ready, counters, sequencing, flags)
@@ -29,6 +29,12 @@ waiver      empty, or the written reason why the mutant cannot be caught
 The table is committed before any mutant is run. A row leaves it only if its
 mutant does not build or its line is gone from the RTL. Later draws only add rows,
 and at most two rows may carry a waiver.
+
+The test of a row is chosen from the mutated line, not from the results. A line
+that only a soft-step read reaches (the first page of a step-1 read, a read request,
+a response counter) is judged by the cheapest job-script case that makes such a read,
+and a line of the commit engine by the commit-engine testbench, because the shipped
+profiles need no stalls and every top-level case commits them without error.
 
 How the lines are drawn
 -----------------------
@@ -75,36 +81,63 @@ are there.
 Running
 -------
 
+``make mutants`` runs the whole table. Single rows and a lock around every build can
+be given through ``MUTANT_FLAGS``:
+
 .. code-block:: none
 
-   python3 scripts/run_mutants.py --jobs 8 --build /tmp/vy_mutants
+   make mutants MUTANT_FLAGS="--only m02 m13"
+   python3 scripts/run_mutants.py --build /tmp/vy_mutants --build-prefix "flock /tmp/lock"
 
-For every row the runner copies ``rtl``, ``dv`` and ``syn/models`` into the build
-folder, checks that the old text is still on the line and applies the new text.
-It then builds the row's testbench and runs its test on vectors that the model
-made once for the whole run, with the same plusargs and pass rule as
-``dv/tb/run_top.py`` and ``dv/cnp_tb/run_cnp.py``. Mutant builds use Verilator
-``-O1`` and compile the C++ at ``-O0``, because each binary runs only one short case.
-When ``ccache`` is installed the builds go through it. That saves the Verilator
-runtime library on every build, but little else, because a change in one module
-renumbers Verilator's temporaries and changes the shared headers, so most generated
-files differ from the unchanged build. The result of a row is:
+The runner first finds every row's line by its old text. It looks near the
+recorded line of the recorded file, then in the rest of that file, and then in the
+other files of the same unit folder, so that a row still applies after its module
+has been edited or split. A text on several lines is taken only when one of them is
+clearly the nearest to the recorded line, otherwise the row is not applied. Every row
+that was found somewhere else is printed, and ``--locate`` stops after that report,
+which shows the rows whose ``file`` or ``line`` must be updated.
+
+The model then makes the vectors of every named test once, with the same generators
+and plusargs as ``dv/tb/run_top.py`` and ``dv/cnp_tb/run_cnp.py``. The unchanged tree
+is built for every testbench the table names and must pass every named test,
+because a mutant can only be judged against a test that passes.
+
+Every mutant is then copied into its own folder, applied, built and run on its test.
+A row whose test is a ``cnp`` or ``commit`` test builds only that unit testbench,
+which takes seconds. A top-level build takes about 90 s on an idle machine. Mutant
+builds use Verilator ``-O1`` and compile the C++ at ``-O0``, because each binary runs
+one short case. When ``ccache`` is installed the builds go through it with the cache
+in the build folder. The unchanged build fills the cache, and a mutant of one line
+then recompiles only the generated files that the change touches (8 of 46 compiler
+calls for a mutant in ``vy_sched_ctrl``).
+
+Several mutants are in flight at once (``--jobs``, the number of cores by default),
+and the builds among them are limited to ``--build-jobs``. By default that is half
+the cores or one build per 2.5 GB of free memory, whichever is less, and each build
+compiles with the remaining share of the cores. A top-level build needs about
+0.7 GB while Verilator runs and up to about 2 GB with its compilers, and a
+simulation needs less than 20 MB.
+
+The result of a row is:
 
 ===========  ===============================================================
 result       meaning
 ===========  ===============================================================
-killed       the test failed, including by its own cycle watchdog
+killed       the test failed a check: a scoreboard or script check, the
+             cycle watchdog, or an assertion of the design or the testbench
 survived     the test passed
-build error  the mutant did not build, and the row must leave the table
-line gone    the old text is no longer on that line, and the row must leave
-timeout      the build or the test ran out of wall-clock time
+waived       the test passed and the row carries a waiver
+no build     Verilator rejected the mutant, and the row must leave the table
+not applied  the old text was not found, and the row must be updated
+error        the build or the test crashed, or ran out of wall-clock time,
+             for a reason other than a failed check, or the unchanged tree
+             failed the row's test
 ===========  ===============================================================
 
-The runner prints one line per row and closes with ``N passed, N failed``. A killed
-mutant is a pass. Every other result is a failure, unless the row carries a
-waiver. Before the mutants, the runner builds and runs the unchanged tree on every
-test named in the table, and stops if any of them fails, because a mutant can only
-be judged against a test that passes.
+The runner prints one line per row as rows finish and a table of id, test, result,
+time and detail at the end, followed by ``N passed, N failed``. A row that survived
+without a waiver, was not applied or ended in an error is a failure, and any failure
+makes the target fail. A build error or a time-out is never taken as a kill.
 
 Commit-engine testbench
 -----------------------
@@ -132,28 +165,68 @@ test                 profiles
 Results
 -------
 
-One partial run has been made, with ``--jobs 4`` on a machine shared with other
-builds. It judged 10 of the 30 rows before it was stopped. Rows m11 to m30 have not
-been judged, so the table has no final result yet.
+All 30 rows have been judged, and every one of them is killed. No row carries a
+waiver, so no equivalence proof was needed. The table below comes from one full run
+of ``scripts/run_mutants.py``, with rows m13 and m14 judged again in a second run:
+m13 was first judged by ``smoke``, which cannot reach its line, and m14 first ran out
+of wall-clock time while the job script waited out its request bounds, before the
+runner stopped a simulation at its first failed check.
 
-======  ========  ==============================================================
-row     result    note
-======  ========  ==============================================================
-m01     killed
-m02     survived  ``smoke`` reads step 0 only, where every page has strobe 0, so
-                  both branches agree; ``multistep`` should catch it
-m03     survived  ``smoke`` leaves both read timers disabled; ``jobs_timer``
-                  should catch it
-m04     killed
-m05     killed
-m06     killed
-m07     killed
-m08     survived  not yet analysed; the shipped profiles never make row 0 a
-                  last touch, so a loaded profile case may be needed
-m09     killed
-m10     killed
-======  ========  ==============================================================
+The third column says which check failed first. Nine rows are caught first by an
+assertion of the design, which the testbenches run with ``--assert``. For m17 that
+assertion is the only witness: the mutant makes the syndrome unit report one
+spurious result four cycles after reset, ``vy_sched_ctrl`` drops it because no
+decode is running, and no port can see the difference.
 
-Outside the table, the mutant of row m18 (stall loop) is killed by
-``commit:commit_random``. A top-level mutant build takes about 115 s with the C++ at
-``-O0`` and about 1.7 GB of memory.
+======  ==========================  ===========================================
+row     test                        first failed check
+======  ==========================  ===========================================
+m01     ``top:smoke``               ID register read in the setup script
+m02     ``top:jobs_read``           payload of the step-1 decode
+m03     ``top:jobs_timer``          the READ_TIMEOUT packet never comes
+m04     ``top:smoke``               assertion ``a_ch_port_free`` of ``vy_mem``
+m05     ``top:smoke``               payload of the first packet
+m06     ``top:smoke``               payload of the first packet
+m07     ``cnp:cnp_random_degrees``  assertion ``a_b_distinct`` of ``vy_ecn``
+m08     ``top:multistep``           status word (corrected count)
+m09     ``cnp:ecn_random``          ECN output list
+m10     ``cnp:cnp_random_degrees``  C2V list
+m11     ``top:jobs_read``           strobe offsets of the step-1 read request
+m12     ``top:jobs_read``           response-drop counter
+m13     ``top:jobs_read``           the step-1 read is never loaded
+m14     ``top:jobs_read``           no read request for step 1
+m15     ``cnp:cnp_random_degrees``  C2V list
+m16     ``top:smoke``               assertion ``a_ch_port_free`` of ``vy_mem``
+m17     ``top:smoke``               assertion ``a_syn_running`` of
+                                    ``vy_sched_ctrl``
+m18     ``commit:commit_random``    assertion ``a_base_fits`` of
+                                    ``vy_sched_commit``
+m19     ``cnp:cnp_random_degrees``  assertion ``a_b_distinct`` of ``vy_ecn``
+m20     ``commit:commit_random``    last-touch flag of an entry write
+m21     ``top:smoke``               the first packet never arrives
+m22     ``commit:commit_random``    error code of a valid profile
+m23     ``cnp:cnp_random_degrees``  assertion ``a_fwd_result_ready`` of
+                                    ``vy_cnp_lane``
+m24     ``top:smoke``               payload of the first packet
+m25     ``top:smoke``               status word
+m26     ``top:smoke``               assertion ``a_v2c_head_zero`` of
+                                    ``vy_vnp_lane``
+m27     ``top:smoke``               payload of the first packet
+m28     ``top:smoke``               payload of the first packet
+m29     ``top:smoke``               assertion ``a_ch_distinct`` of
+                                    ``vy_vnp_lane``
+m30     ``top:smoke``               status word
+======  ==========================  ===========================================
+
+That is 30 of 30 killed: 15 of 15 control rows and 15 of 15 datapath rows. Before
+the test column was reviewed, m02, m03, m08 and m13 survived ``smoke``. Each of them
+needs something a step-0 case at 14 dB never does: a page of strobe 1 or later
+(m02, m13), a read that times out (m03), or a decode that ends on decision parity 1
+with a nonzero corrected count (m08).
+
+The full run was made with one build at a time (``--build-jobs 1``), because the
+machine was shared with other builds, and took 62 minutes (3,691 s). Most of that
+time was spent waiting for a build slot. A top-level mutant build took 90 to 140 s
+of Verilator wall time once it had the slot, and the peak memory of the whole run
+was 4.0 GB. The run with ``make mutants`` on an otherwise idle 8-core machine, with
+four builds at once, has not been timed.
