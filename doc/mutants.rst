@@ -167,10 +167,7 @@ Results
 
 All 30 rows have been judged, and every one of them is killed. No row carries a
 waiver, so no equivalence proof was needed. The table below comes from one full run
-of ``scripts/run_mutants.py``, with rows m13 and m14 judged again in a second run:
-m13 was first judged by ``smoke``, which cannot reach its line, and m14 first ran out
-of wall-clock time while the job script waited out its request bounds, before the
-runner stopped a simulation at its first failed check.
+of ``scripts/run_mutants.py`` on the committed table.
 
 The third column says which check failed first. Nine rows are caught first by an
 assertion of the design, which the testbenches run with ``--assert``. For m17 that
@@ -224,9 +221,14 @@ needs something a step-0 case at 14 dB never does: a page of strobe 1 or later
 (m02, m13), a read that times out (m03), or a decode that ends on decision parity 1
 with a nonzero corrected count (m08).
 
-The full run was made with one build at a time (``--build-jobs 1``), because the
-machine was shared with other builds, and took 62 minutes (3,691 s). Most of that
-time was spent waiting for a build slot. A top-level mutant build took 90 to 140 s
-of Verilator wall time once it had the slot, and the peak memory of the whole run
-was 4.0 GB. The run with ``make mutants`` on an otherwise idle 8-core machine, with
-four builds at once, has not been timed.
+The full run was made with one build at a time (``--build-jobs 1``) on a machine
+shared with other builds, and took 34 minutes (2,042 s) with a peak memory of
+4.0 GB. An earlier run of the table took 62 minutes, and most of the difference
+is the compiler cache, which that run had already filled with the same mutants. Once a
+build had its slot, Verilator took 40 to 80 s to translate a top-level mutant and 4 s
+(warm cache) to 67 s (cold cache) to compile it with 8 jobs.
+
+``make mutants`` on an otherwise idle 8-core machine, with four builds at once and
+an empty cache, has not been timed. From the figures above it should take 13 to 16
+minutes: 21 top-level builds of about 200 CPU seconds each, six check-node builds of
+about 80, and the simulations.

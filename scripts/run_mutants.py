@@ -507,14 +507,14 @@ def main():
         # After the unchanged build, whose objects fill the compiler cache
         if base_build(bench)[0] is None:
             return "error", f"the unchanged tree does not build for {row['test']}", 0.0
-        mutant_start = time.monotonic()
-        binary, status, detail, _ = builder.build(tree, bench)
+        binary, status, detail, build_seconds = builder.build(tree, bench)
         if binary is None:
-            return status, detail, time.monotonic() - mutant_start
+            return status, detail, build_seconds
         took, problem = reference[(bench, name)].result()
         if took is None:
             return "error", f"the unchanged tree fails {row['test']}: {problem}", 0.0
         limit = int(max(600, 10 * took))
+        test_start = time.monotonic()
         outcome, detail = run_test(binary, bench, name, vectors[(bench, name)][0], args.seed,
                                    build_dir / "logs" / f"{row['id']}_{name}.log", limit,
                                    stop_early=True)
@@ -524,7 +524,7 @@ def main():
         result = {"pass": "survived", "fail": "killed"}.get(outcome, "error")
         if outcome in ("crash", "timeout"):
             detail = f"{outcome}: {detail}"
-        return result, detail, time.monotonic() - mutant_start
+        return result, detail, build_seconds + time.monotonic() - test_start
 
     # Top-level rows first, since their builds are the longest
     order = sorted(rows, key=lambda row: (bench_of(row["test"])[0] != "top", row["id"]))
