@@ -115,8 +115,8 @@ Several mutants are in flight at once (``--jobs``, the number of cores by defaul
 and the builds among them are limited to ``--build-jobs``. By default that is half
 the cores or one build per 2.5 GB of free memory, whichever is less, and each build
 compiles with the remaining share of the cores. A top-level build needs about
-0.7 GB while Verilator runs and up to about 2 GB with its compilers, and a
-simulation needs less than 20 MB.
+0.7 GB while Verilator runs, and the 2.5 GB per build leave room for its compilers,
+which have not been measured on their own. A simulation needs less than 20 MB.
 
 The result of a row is:
 
