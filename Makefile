@@ -84,8 +84,12 @@ accuracy:
 	mkdir -p $(BUILD)/accuracy
 	$(PYTHON) dv/model/accuracy.py --cores $(ACCURACY_CORES) --out $(BUILD)/accuracy/accuracy.json
 
+# Every mutant is built on its own copy of the tree, a few builds at once within the
+# free memory; MUTANT_FLAGS takes e.g. --only m02 m08 or --build-prefix CMD
+MUTANT_FLAGS ?=
+
 mutants:
-	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS) --build $(abspath $(BUILD))/mutants
+	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS) --build $(abspath $(BUILD))/mutants $(MUTANT_FLAGS)
 
 clean:
 	rm -rf $(BUILD)
