@@ -6,7 +6,7 @@ TOP      := vy_nbldpc
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint elab test test-model test-cnp test-top synth mutants accuracy clean
+.PHONY: all lint elab test test-model test-cnp test-top coverage synth mutants accuracy clean
 
 all: lint elab test
 
@@ -20,9 +20,16 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	$(PYTHON) syn/check_elab.py $(BUILD)/elab/yosys.log
 
+# The three suites run side by side, and the cases of each share one build
 test:
 	mkdir -p $(BUILD)
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+# COVERAGE_FLAGS=--strict also fails on a figure under the target
+COVERAGE_FLAGS ?=
+coverage:
+	mkdir -p $(BUILD)
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) $(COVERAGE_FLAGS)
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model/tests

@@ -1,25 +1,30 @@
 #!/usr/bin/env python3
-"""Run every test suite of the project and print one combined count."""
+"""Run every test suite of the project at the same time and print one combined count."""
 import argparse
+import os
 import re
 import subprocess
 import sys
+import threading
 import time
+from pathlib import Path
 
+ROOT = Path(__file__).resolve().parents[1]
 COUNT = re.compile(r"(\d+) passed(?:, (\d+) failed)?")
 PYTEST = re.compile(r"(?:(\d+) failed, )?(\d+) passed")
 
 
 def run(name, cmd, timeout):
-    print(f"== {name}: {' '.join(cmd)}", flush=True)
-    start = time.time()
+    start = time.monotonic()
     try:
-        proc = subprocess.run(cmd, capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        print(f"== {name}: timed out after {timeout} s")
-        return 0, 1
-    output = proc.stdout + proc.stderr
-    print(output.rstrip())
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, errors="replace", timeout=timeout)
+    except subprocess.TimeoutExpired as error:
+        output = error.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        return output + f"\n== {name}: timed out after {timeout} s\n", 0, 1
+    output = proc.stdout
     lines = [line for line in output.splitlines() if "passed" in line]
     passed = failed = 0
     parsed = False
@@ -36,32 +41,52 @@ def run(name, cmd, timeout):
                 passed, failed = int(match.group(1)), int(match.group(2) or 0)
                 parsed = True
     if not parsed:
-        print(f"== {name}: no result line, counted as a failure")
+        output += f"\n== {name}: no result line, counted as a failure"
         failed += 1
     elif proc.returncode != 0 and failed == 0:
-        print(f"== {name}: exit code {proc.returncode}, counted as a failure")
+        output += f"\n== {name}: exit code {proc.returncode}, counted as a failure"
         failed += 1
-    print(f"== {name}: {passed} passed, {failed} failed in {time.time() - start:.0f} s", flush=True)
-    return passed, failed
+    output += f"\n== {name}: {passed} passed, {failed} failed in {time.monotonic() - start:.0f} s"
+    return output, passed, failed
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
-    parser.add_argument("--jobs", default="8")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
+    build = Path(args.build).resolve()
+    jobs = str(max(1, args.jobs))
     suites = [
-        ("model", [sys.executable, "-m", "pytest", "-q", "dv/model/tests"], 600),
-        ("cnp", [sys.executable, "dv/cnp_tb/run_cnp.py"], 1200),
-        ("top", [sys.executable, "dv/tb/run_top.py"], 3000),
+        ("model", [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model/tests"], 600),
+        ("cnp", [sys.executable, "dv/cnp_tb/run_cnp.py", "--build-dir", str(build / "cnp_tb"),
+                 "--jobs", jobs], 1200),
+        ("top", [sys.executable, "dv/tb/run_top.py", "--build", str(build / "top"),
+                 "--jobs", jobs], 3000),
     ]
-    total_passed = total_failed = 0
-    for name, cmd, timeout in suites:
-        passed, failed = run(name, cmd, timeout)
-        total_passed += passed
-        total_failed += failed
-    print(f"{total_passed} passed, {total_failed} failed")
-    return 1 if total_failed else 0
+
+    # Suites run side by side, each one's output is printed whole once it ends
+    lock = threading.Lock()
+    totals = [0, 0]
+
+    def run_suite(name, cmd, timeout):
+        with lock:
+            print(f"== {name}: {' '.join(cmd)}", flush=True)
+        output, passed, failed = run(name, cmd, timeout)
+        with lock:
+            print(output.strip(), flush=True)
+            totals[0] += passed
+            totals[1] += failed
+
+    start = time.monotonic()
+    threads = [threading.Thread(target=run_suite, args=suite) for suite in suites]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    print(f"== all suites in {time.monotonic() - start:.0f} s")
+    print(f"{totals[0]} passed, {totals[1]} failed")
+    return 1 if totals[1] else 0
 
 
 if __name__ == "__main__":

@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
-"""Generates the check-node vectors, builds both testbenches and runs every test."""
+"""Generates the check-node vectors while both testbenches build, then runs every test."""
 
 import argparse
+import os
 import re
+import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -24,16 +27,27 @@ def rtl_sources():
     return files
 
 
-def build(bench, build_dir):
+def build_env(build_dir):
+    """Compiles through ccache when it is installed, with the cache in the build folder."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", str(build_dir / "ccache"))
+    return env
+
+
+def build(bench, build_dir, jobs, coverage):
     obj = build_dir / f"obj_{bench}"
     log = build_dir / f"build_{bench}.log"
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "8",
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-j", str(jobs),
            "--timescale", "1ns/1ps", "-Wno-fatal",
+           *(["--coverage-line", "--coverage-user"] if coverage else []),
            "--top-module", bench, "--Mdir", str(obj), "-o", bench,
            f"+incdir+{REPO / 'rtl' / 'common'}",
            *map(str, rtl_sources()), str(HERE / f"{bench}.sv")]
     try:
-        proc = subprocess.run(cmd, cwd=build_dir, capture_output=True, text=True, timeout=BUILD_TIMEOUT)
+        proc = subprocess.run(cmd, cwd=build_dir, capture_output=True, text=True,
+                              timeout=BUILD_TIMEOUT, env=build_env(build_dir))
     except subprocess.TimeoutExpired:
         log.write_text("build timed out\n")
         return None, "build timed out"
@@ -45,20 +59,28 @@ def build(bench, build_dir):
     return obj / bench, warnings
 
 
-def run_test(binary, name, seed, build_dir, timeout):
+def run_test(binary, name, seed, build_dir, timeout, coverage):
     log = build_dir / f"{name}.log"
     cmd = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
            f"+vectors={build_dir / (name + '.vec')}", f"+test={name}"]
+    data = build_dir / "coverage" / f"{name}.dat"
+    if coverage:
+        data.unlink(missing_ok=True)
+        cmd.append(f"+verilator+coverage+file+{data}")
+    start = time.monotonic()
     try:
         proc = subprocess.run(cmd, cwd=build_dir, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         log.write_text("time-out\n")
         return False, f"time-out after {timeout} s"
+    seconds = time.monotonic() - start
     out = proc.stdout + proc.stderr
     log.write_text(out)
     result = re.search(rf"^RESULT {re.escape(name)} (PASS|FAIL) ?(.*)$", out, re.M)
     if result and result.group(1) == "PASS" and proc.returncode == 0:
-        return True, result.group(2)
+        if coverage and not data.is_file():
+            return False, f"no coverage data written to {data}"
+        return True, f"{result.group(2)}  ({seconds:.0f} s)"
     if result:
         reason = result.group(2)
     else:
@@ -70,24 +92,41 @@ def run_test(binary, name, seed, build_dir, timeout):
     return False, reason
 
 
+def generate(build_dir, only, jobs):
+    gen = [sys.executable, str(HERE / "gen_cnp_vectors.py"), "--out", str(build_dir),
+           "--jobs", str(jobs)]
+    if only:
+        gen += ["--only", *only]
+    try:
+        proc = subprocess.run(gen, capture_output=True, text=True, timeout=GEN_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return False, "vector generation timed out"
+    return proc.returncode == 0, (proc.stderr.strip().splitlines() or ["no output"])[-1]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "cnp_tb")
     parser.add_argument("--only", nargs="*", help="run these tests only")
     parser.add_argument("--timeout", type=int, default=300, help="seconds per test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="tests run at once, and build jobs")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage, one data file per test")
     args = parser.parse_args()
+    jobs = max(1, args.jobs)
     build_dir = args.build_dir.resolve()
-    build_dir.mkdir(parents=True, exist_ok=True)
+    if args.coverage:
+        build_dir = build_dir / "coverage_build"
+    (build_dir / "coverage").mkdir(parents=True, exist_ok=True)
 
-    gen = [sys.executable, str(HERE / "gen_cnp_vectors.py"), "--out", str(build_dir)]
-    if args.only:
-        gen += ["--only", *args.only]
-    try:
-        proc = subprocess.run(gen, capture_output=True, text=True, timeout=GEN_TIMEOUT)
-        gen_ok = proc.returncode == 0
-        gen_msg = (proc.stderr.strip().splitlines() or ["no output"])[-1]
-    except subprocess.TimeoutExpired:
-        gen_ok, gen_msg = False, "vector generation timed out"
+    # Vectors are generated while both benches build
+    with ThreadPoolExecutor(3) as pool:
+        gen_job = pool.submit(generate, build_dir, args.only, jobs)
+        build_jobs = {kind: pool.submit(build, bench, build_dir, jobs, args.coverage)
+                      for kind, bench in BENCHES.items()}
+        gen_ok, gen_msg = gen_job.result()
+        builds = {kind: job.result() for kind, job in build_jobs.items()}
     if not gen_ok:
         print(f"FAIL vector generation: {gen_msg}")
         print("0 passed, 1 failed")
@@ -106,22 +145,20 @@ def main():
         print(f"0 passed, {max(1, len(missing))} failed")
         return 1
 
-    with ThreadPoolExecutor(2) as pool:
-        builds = dict(zip(BENCHES, pool.map(lambda b: build(BENCHES[b], build_dir), BENCHES)))
-
     passed = failed = 0
-    jobs = {}
-    with ThreadPoolExecutor(8) as pool:
+    runs = {}
+    with ThreadPoolExecutor(jobs) as pool:
         for kind, name, seed in tests:
             binary, _ = builds[kind]
             if binary is not None:
-                jobs[name] = pool.submit(run_test, binary, name, seed, build_dir, args.timeout)
+                runs[name] = pool.submit(run_test, binary, name, seed, build_dir, args.timeout,
+                                         args.coverage)
         for kind, name, seed in tests:
             binary, info = builds[kind]
             if binary is None:
                 ok, detail = False, info
             else:
-                ok, detail = jobs[name].result()
+                ok, detail = runs[name].result()
             passed += ok
             failed += not ok
             print(f"{'PASS' if ok else 'FAIL'} {name}: {detail}", flush=True)

@@ -1,10 +1,14 @@
 #!/usr/bin/env python3
-"""Builds the top-level testbench once and runs it on model vectors, one case at a time."""
+"""Builds the top-level testbench once and runs every case on it, several at a time."""
 
 import argparse
+import heapq
 import json
+import os
+import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -13,12 +17,20 @@ CASES = ROOT / "dv" / "tests" / "cases"
 GENERATOR = ROOT / "dv" / "model" / "gen_vectors.py"
 GENERATORS = {"gen_jobs": ROOT / "dv" / "model" / "gen_jobs.py"}
 
+BASE_FLAGS = [
+    "--binary", "--timing", "--assert", "-O3",
+    "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
+    "-Wno-fatal", "--top-module", "tb_top", "-o", "tb_top",
+    "-F", "rtl/vy_nbldpc.f", "-F", "dv/tb/tb_top.f",
+]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
-def run(command, timeout, log):
+
+def run(command, timeout, log, env=None):
     start = time.monotonic()
     try:
-        result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, text=True, timeout=timeout)
+        result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, errors="replace", timeout=timeout, env=env)
     except subprocess.TimeoutExpired as error:
         output = error.stdout or ""
         if isinstance(output, bytes):
@@ -29,29 +41,37 @@ def run(command, timeout, log):
     return result.returncode, result.stdout, time.monotonic() - start
 
 
+def build_env(build_dir):
+    """Compiles through ccache when it is installed, with the cache in the build folder."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", str(build_dir / "ccache"))
+    return env
+
+
 def newest_source():
     sources = [path for folder in ("rtl", "dv/tb") for path in (ROOT / folder).rglob("*")
                if path.is_file()]
     return max(path.stat().st_mtime for path in sources)
 
 
-def build(build_dir, timeout):
-    obj = build_dir / "tb_top"
+def build(build_dir, args):
+    obj = build_dir / ("tb_top_cov" if args.coverage else "tb_top")
     binary = obj / "tb_top"
-    if binary.is_file() and binary.stat().st_mtime > newest_source():
-        return binary
-    command = [
-        "verilator", "--binary", "--timing", "--assert", "-O3", "-j", "8",
-        "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
-        "-Wno-fatal", "--top-module", "tb_top", "-Mdir", str(obj), "-o", "tb_top",
-        "-F", "rtl/vy_nbldpc.f", "-F", "dv/tb/tb_top.f",
-    ]
-    code, output, _ = run(command, timeout, build_dir / "build.log")
+    flags = BASE_FLAGS + (COVERAGE_FLAGS if args.coverage else [])
+    stamp = obj / "flags.txt"
+    if (binary.is_file() and binary.stat().st_mtime > newest_source() and stamp.is_file()
+            and stamp.read_text() == " ".join(flags)):
+        return binary, "up to date"
+    command = ["verilator", "-j", str(args.jobs), *flags, "-Mdir", str(obj)]
+    log = build_dir / ("build_cov.log" if args.coverage else "build.log")
+    code, output, seconds = run(command, args.build_timeout, log, build_env(build_dir))
     if code != 0:
-        tail = "\n".join(output.splitlines()[-20:])
-        print(f"build failed ({'timeout' if code is None else f'exit {code}'}):\n{tail}")
-        return None
-    return binary
+        tail = " | ".join(line for line in output.splitlines()[-5:] if line.strip())
+        return None, f"build {'timed out' if code is None else f'exit {code}'}: {tail}"
+    stamp.write_text(" ".join(flags))
+    return binary, f"built in {seconds:.0f} s"
 
 
 def last_line(output, prefixes):
@@ -61,42 +81,132 @@ def last_line(output, prefixes):
     return ""
 
 
-def run_case(name, binary, args, build_dir):
-    case_file = CASES / f"{name}.json"
-    vectors = build_dir / "vectors" / name
-    logs = build_dir / "logs"
-    logs.mkdir(parents=True, exist_ok=True)
-    if not case_file.is_file():
-        return False, f"no case file {case_file.relative_to(ROOT)}"
+def vector_size(folder):
+    return sum(path.stat().st_size for path in folder.rglob("*") if path.is_file())
+
+
+class Slots:
+    """Job slots shared by generators and simulations, longest expected work first."""
+
+    def __init__(self, count):
+        self.free = count
+        self.waiting = []
+        self.order = 0
+        self.lock = threading.Condition()
+
+    def acquire(self, weight):
+        with self.lock:
+            self.order += 1
+            entry = (-weight, self.order)
+            heapq.heappush(self.waiting, entry)
+            while self.free == 0 or self.waiting[0] != entry:
+                self.lock.wait()
+            heapq.heappop(self.waiting)
+            self.free -= 1
+
+    def release(self):
+        with self.lock:
+            self.free += 1
+            self.lock.notify_all()
+
+
+class Case:
+    def __init__(self, name, args, build_dir, history):
+        self.name = name
+        self.args = args
+        self.vectors = build_dir / "vectors" / name
+        self.logs = build_dir / "logs"
+        self.coverage_file = build_dir / "coverage" / f"{name}.dat"
+        self.history = history.get(name)
+        self.ok = False
+        self.text = ""
+        self.gen_seconds = 0.0
+        self.sim_seconds = 0.0
+
+    def generate(self):
+        """Returns the case settings, or None after setting the failure text."""
+        case_file = CASES / f"{self.name}.json"
+        if not case_file.is_file():
+            self.text = f"no case file {case_file.relative_to(ROOT)}"
+            return None
+        try:
+            case = json.loads(case_file.read_text())
+        except json.JSONDecodeError as error:
+            self.text = f"bad case file: {error}"
+            return None
+        generator = GENERATORS.get(case.get("generator"), GENERATOR)
+        command = [sys.executable, str(generator), "--case", str(case_file), "--out", str(self.vectors)]
+        code, output, self.gen_seconds = run(command, self.args.gen_timeout,
+                                             self.logs / f"{self.name}.gen.log")
+        if code != 0:
+            reason = "timed out" if code is None else f"exit {code}"
+            first = last_line(output, ("Error", "error", "Traceback")) or output[-200:]
+            self.text = f"generator {reason}: {first}"
+            return None
+        return case
+
+    def simulate(self, binary, case):
+        args = self.args
+        plusargs = [
+            f"+vectors={self.vectors}", f"+seed={args.seed}", f"+case={self.name}",
+            f"+in_gap={case.get('in_gap', 'none')}", f"+out_ready={case.get('out_ready', 'high')}",
+            "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}",
+        ] + [f"+{plusarg}" for plusarg in args.plusarg]
+        if args.coverage:
+            self.coverage_file.unlink(missing_ok=True)
+            plusargs.append(f"+verilator+coverage+file+{self.coverage_file}")
+        code, output, self.sim_seconds = run([str(binary)] + plusargs, args.sim_timeout,
+                                             self.logs / f"{self.name}.sim.log")
+        summary = last_line(output, ("PASS ", "FAIL "))
+        if code is None:
+            self.text = f"simulation timed out after {args.sim_timeout} s"
+            return
+        if code != 0 or not summary.startswith("PASS "):
+            first_error = ""
+            for line in output.splitlines():
+                if "ERROR" in line or "%Error" in line or "%Fatal" in line:
+                    first_error = line
+                    break
+            self.text = f"{summary or f'exit {code}'}  first: {first_error}"
+            return
+        if args.coverage and not self.coverage_file.is_file():
+            self.text = f"no coverage data written to {self.coverage_file}"
+            return
+        self.ok = True
+        self.text = summary
+
+    def times(self):
+        return f"(gen {self.gen_seconds:.0f} s, sim {self.sim_seconds:.0f} s)"
+
+
+def codewords(name):
     try:
-        case = json.loads(case_file.read_text())
-    except json.JSONDecodeError as error:
-        return False, f"bad case file: {error}"
+        case = json.loads((CASES / f"{name}.json").read_text())
+        return case.get("codewords") or len(case.get("jobs", []))
+    except (OSError, json.JSONDecodeError, AttributeError):
+        return 0
 
-    generator = GENERATORS.get(case.get("generator"), GENERATOR)
-    command = [sys.executable, str(generator), "--case", str(case_file), "--out", str(vectors)]
-    code, output, _ = run(command, args.gen_timeout, logs / f"{name}.gen.log")
-    if code != 0:
-        reason = "timed out" if code is None else f"exit {code}"
-        return False, f"generator {reason}: {last_line(output, ('Error', 'error', 'Traceback')) or output[-200:]}"
 
-    plusargs = [
-        f"+vectors={vectors}", f"+seed={args.seed}", f"+case={name}",
-        f"+in_gap={case.get('in_gap', 'none')}", f"+out_ready={case.get('out_ready', 'high')}",
-        "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}",
-    ] + [f"+{plusarg}" for plusarg in args.plusarg]
-    code, output, seconds = run([str(binary)] + plusargs, args.sim_timeout, logs / f"{name}.sim.log")
-    summary = last_line(output, ("PASS ", "FAIL "))
-    if code is None:
-        return False, f"simulation timed out after {args.sim_timeout} s"
-    if code != 0 or not summary.startswith("PASS "):
-        first_error = ""
-        for line in output.splitlines():
-            if "ERROR" in line or "%Error" in line or "%Fatal" in line:
-                first_error = line
-                break
-        return False, f"{summary or f'exit {code}'}  first: {first_error}"
-    return True, f"{summary}  ({seconds:.0f} s)"
+def run_case(case, slots, built, report):
+    # Cases with the most codewords are generated first, unless earlier runs say otherwise
+    slots.acquire(case.history or codewords(case.name))
+    try:
+        settings = case.generate()
+    finally:
+        slots.release()
+    if settings is not None:
+        built.wait()
+        binary = built.binary
+        if binary is None:
+            case.text = built.info
+        else:
+            # Earlier runs give the expected time, else the size of the vectors
+            slots.acquire(case.history or vector_size(case.vectors) / 1e6)
+            try:
+                case.simulate(binary, settings)
+            finally:
+                slots.release()
+    report(case)
 
 
 def is_case(path):
@@ -116,10 +226,15 @@ def main():
     parser.add_argument("--plusarg", action="append", default=[], metavar="ARG",
                         help="extra simulator plusarg without the '+', e.g. script_trace")
     parser.add_argument("--build", default=str(ROOT / "build"), help="build directory")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="generators and simulations run at once, and build jobs")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage, one data file per case")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--gen-timeout", type=int, default=1800)
     parser.add_argument("--sim-timeout", type=int, default=3600)
     args = parser.parse_args()
+    args.jobs = max(1, args.jobs)
 
     names = args.cases or [path.stem for path in sorted(CASES.glob("*.json")) if is_case(path)]
     if not names:
@@ -128,29 +243,62 @@ def main():
         return 1
 
     build_dir = Path(args.build).resolve()
-    build_dir.mkdir(parents=True, exist_ok=True)
-    binary = build(build_dir, args.build_timeout)
-    if binary is None:
-        print(f"0 passed, {len(names)} failed")
-        return 1
+    (build_dir / "logs").mkdir(parents=True, exist_ok=True)
+    (build_dir / "coverage").mkdir(exist_ok=True)
+    history_file = build_dir / ("case_times_cov.json" if args.coverage else "case_times.json")
+    try:
+        history = json.loads(history_file.read_text())
+    except (OSError, json.JSONDecodeError):
+        history = {}
 
+    # The build runs beside the generators, the simulations wait for it
+    built = threading.Event()
+    built.binary, built.info = None, "build not run"
+
+    def do_build():
+        try:
+            built.binary, built.info = build(build_dir, args)
+        finally:
+            built.set()
+
+    start = time.monotonic()
+    builder = threading.Thread(target=do_build)
+    builder.start()
+
+    lock = threading.Lock()
     passed, failed, known = [], [], []
-    for name in names:
-        ok, text = run_case(name, binary, args, build_dir)
-        if ok:
-            passed.append(name)
-            note = "  (listed as a known failure)" if name in args.known_fail else ""
-            print(f"PASS {name}: {text}{note}")
-        elif name in args.known_fail:
-            known.append(name)
-            print(f"KNOWN-FAIL {name}: {text}")
-        else:
-            failed.append(name)
-            print(f"FAIL {name}: {text}")
-        sys.stdout.flush()
+
+    def report(case):
+        with lock:
+            if case.ok:
+                passed.append(case.name)
+                note = "  (listed as a known failure)" if case.name in args.known_fail else ""
+                print(f"PASS {case.name}: {case.text}  {case.times()}{note}", flush=True)
+            elif case.name in args.known_fail:
+                known.append(case.name)
+                print(f"KNOWN-FAIL {case.name}: {case.text}  {case.times()}", flush=True)
+            else:
+                failed.append(case.name)
+                print(f"FAIL {case.name}: {case.text}  {case.times()}", flush=True)
+
+    cases = [Case(name, args, build_dir, history) for name in names]
+    slots = Slots(args.jobs)
+    threads = [threading.Thread(target=run_case, args=(case, slots, built, report)) for case in cases]
+    for thread in threads:
+        thread.start()
+    builder.join()
+    print(f"build: {built.info}", flush=True)
+    for thread in threads:
+        thread.join()
+
+    for case in cases:
+        if case.ok:
+            history[case.name] = round(case.sim_seconds, 1)
+    history_file.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
 
     if known:
         print(f"{len(known)} known failures: {' '.join(known)}")
+    print(f"top-level cases took {time.monotonic() - start:.0f} s with {args.jobs} jobs")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
