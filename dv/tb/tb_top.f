@@ -4,4 +4,6 @@ vy_latency.sv
 vy_axil_master.sv
 vy_chan_bfm.sv
 vy_axis_sink.sv
+vy_cover_ecn.sv
+vy_cover.sv
 tb_top.sv

@@ -148,6 +148,8 @@ module tb_top;
       .rresp_i  (axil_rresp)
   );
 
+  vy_cover u_cover (.clk_i(clk), .rst_ni(rst_n));
+
   // Setup sequence. Lines are "W addr data [resp]", "R addr data mask [resp]" and
   // "P addr data mask", a read repeated until the masked value matches. Addresses and
   // data are hex, a response is given by name or number and is OKAY when left out.
