@@ -30,6 +30,32 @@ pages from vector files with random delays, and an output sink with random
 back-pressure or ready held high. Every run starts from random initial state
 (``+verilator+rand+reset+2``) with assertions on.
 
+Running the suites
+------------------
+
+``dv/run_tests.py`` starts the three suites at the same time and prints the output of
+each one whole when it ends, followed by its count and wall time. The last line is
+the combined count, and the exit code is non-zero when any test failed. A suite that
+times out, crashes or prints no count line is counted as a failure.
+
+The top-level runner ``dv/tb/run_top.py`` builds ``tb_top`` once with Verilator and
+runs every case on that binary. The build runs beside the case generators, so the
+model writes the vectors while the C++ compiles. Generators and simulations then
+share a pool of ``--jobs`` slots (``JOBS`` in the Makefile, the number of cores by
+default). Simulations are started longest first, by the case times of the previous
+run kept in the build folder, or by the size of the vectors when there is none. Each
+case prints one line when it ends, with the testbench summary and the times of its
+generator and simulation. A case that fails, times out or prints no ``PASS`` line is
+a failure. Cases given with ``--known-fail`` are reported as known failures and do
+not fail the run. The check-node runner ``dv/cnp_tb/run_cnp.py`` generates its
+vectors while it builds ``tb_ecn`` and ``tb_cnp``, and then runs its tests on the
+same pool size.
+
+When ``ccache`` is installed, both runners compile through it with the cache in the
+build folder (``CCACHE_DIR``), because CI runs with an empty home folder. A rebuild
+then reuses every generated C++ file that a change left the same. The runners work
+the same without it, and a clean CI run gains nothing from it.
+
 Test plan
 ---------
 
@@ -84,6 +110,119 @@ for CI so far), an abort or a timer expiry in the exact cycle of an end decision
 a response, two events on one counter in one cycle, and a job creation in the same
 cycle as a write to its profile. ``all_tags`` does not hold all 32 jobs live at once,
 because the channel model serves a requested read within a few cycles.
+
+Coverage
+--------
+
+``make coverage`` builds the same ``tb_top`` with ``--coverage-line`` and
+``--coverage-user``, and with assertions on, and builds ``tb_ecn`` and ``tb_cnp`` the
+same way. It runs the whole top-level suite and every check-node test on these
+builds, in parallel and with the seeds of ``make test``, and merges the data with
+``verilator_coverage``. ``scripts/coverage.py`` then reports line and branch coverage
+of every unit (``rtl/<unit>/``) and of the whole RTL. The coverage build is slower to
+compile and to run than the test build, so it is built once in
+``BUILD/coverage`` and reused while the sources are unchanged.
+
+The target is 90 % of the lines and 90 % of the branches of the RTL. A line counts
+when it carries a Verilator line point, and it is covered when one of its points was
+hit in any instance. The branches are the arms of ``if``, ``else`` and ``case``
+statements on which Verilator places points. The arms of ``?:`` are left out, and so
+is the macro branch of the RAM wrappers, which is not elaborated in simulation and
+carries no points. Points are merged over instances, so an arm is covered when any
+instance of its module took it.
+
+Exclusions are listed in ``dv/coverage_waivers.txt``, one range of lines of one file
+with its reason per line. Every figure is printed with and without them, and a figure
+under the target after the exclusions is marked ``BELOW TARGET``. The report also
+lists the largest runs of uncovered lines and the uncovered branch arms of each unit.
+``make coverage`` fails when the report cannot be produced, when a unit or a section
+is missing, when a waiver matches no point, when a suite fails on the coverage build,
+or when a cover point of the test plan was not hit. With ``COVERAGE_FLAGS=--strict``
+it also fails on a figure under the target.
+
+The first run of ``make coverage`` gave these figures after the waivers:
+
+=======  ===============  ===============
+unit     lines            branches
+=======  ===============  ===============
+cnp      65/65 100 %      26/26 100 %
+common   21/21 100 %      16/16 100 %
+ingest   88/90 97.8 %     64/69 92.8 %
+mem      52/52 100 %      26/26 100 %
+regs     213/217 98.2 %   123/128 96.1 %
+rrc      102/102 100 %    71/74 95.9 %
+sched    292/292 100 %    143/143 100 %
+synd     171/171 100 %    62/62 100 %
+top      6/6 100 %        none
+vnp      94/94 100 %      36/36 100 %
+all      1104/1110 99.5 % 567/580 97.8 %
+=======  ===============  ===============
+
+Without the waivers the whole RTL is at 99.2 % of lines and 96.6 % of branches. The
+arms still missed are reads of unmapped addresses and of the write-only registers, a
+step-1 page that starts with a strobe other than 0, a page of more than 127 beats, an
+abort of a job whose read is converting, an abort of a job after its end decision and
+before its packet has left, and the end of a job whose read request is held by the
+channel controller.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements in
+``dv/tb/vy_cover.sv``, which observes the ports of ``vy_nbldpc`` and some of its
+internal signals, and in ``dv/tb/vy_cover_ecn.sv``, which is bound into every ECN.
+``make coverage`` requires every one to be hit at least once over the suite. The test
+build leaves them out, because Verilator compiles cover statements only with
+``--coverage-user``.
+
+====================================  ==========================================  ====================
+cover point                           hit when                                    hit by
+====================================  ==========================================  ====================
+``c_out_success``                     a status beat with outcome SUCCESS          most cases
+``c_out_fail``                        a status beat with outcome FAIL             ``random``
+``c_out_aborted``                     a status beat with outcome ABORTED          ``jobs_abort``
+``c_out_timeout``                     a status beat with outcome TIMEOUT          ``jobs_timer``
+``c_out_read_error``                  a status beat with outcome READ_ERROR       ``jobs_read``
+``c_out_input_error``                 a status beat with outcome INPUT_ERROR      ``jobs_input``
+``c_out_bad_profile``                 a status beat with outcome BAD_PROFILE      ``jobs_profile``
+``c_ecn_tie_at_cut``                  the sixth and seventh best merged values    every case
+                                      of an ECN are equal
+``c_ecn_merged_saturate``             two or more sums of one symbol in an ECN,   every case
+                                      all of them 63
+``c_all_erasure_symbol``              a channel list with all LLRs 0              ``special_erasure``
+``c_valid_on_input``                  SUCCESS with 1 iteration and 0 corrected    ``special_stop``
+``c_converge_last_iteration``         success at the iteration limit of the step  ``special_stop``
+``c_profile_change_jobs_live``        an accepted profile write or commit while   job-flow random test
+                                      jobs are live
+``c_abort_jobs_queued``               an abort while two or more jobs are live    ``jobs_abort_all``
+``c_reset_in_page``                   reset while a page is half accepted         ``jobs_reset``
+``c_reset_in_packet``                 reset while an output packet is presented   ``jobs_reset``
+``c_reset_in_decode``                 reset during a decode                       ``jobs_reset``
+``c_jobs_32_live``                    32 jobs live at once                        job-flow random test
+``c_pages_busy_read_waiting``         both channel pages taken and a complete     most cases
+                                      read waiting for one
+``c_request_queue_full``              a read request held by the controller       job-flow random test
+                                      with another request waiting behind it
+``c_commit_bad_rows`` to              a commit ending with error 1 to 6           ``jobs_profile``
+``c_commit_zero_coef``
+``c_profile_nonzero_stall``           a commit whose stall pattern is not zero    ``stall_example``
+``c_same_cycle_read_write``           a read and a write of one register          ``jobs_reset``
+                                      execute in one cycle
+``c_same_cycle_profile_write_create`` a profile write or commit executes in the   same-cycle cases
+                                      cycle of a job creation naming it
+``c_same_cycle_abort_end``            an abort of a job in the cycle of its end   same-cycle cases
+                                      decision
+``c_same_cycle_expiry_response``      a response closes a read in the cycle its   same-cycle cases
+                                      timer expires
+``c_same_cycle_status_decode``        a status-only packet waits in the cycle a   same-cycle cases
+                                      decode packet becomes pending
+``c_same_cycle_counter_events``       two read timers expire in one cycle, the    same-cycle cases
+                                      two events of ``CNT_TIMEOUT``
+====================================  ==========================================  ====================
+
+The last column names the case that hits the point in the current suite, or the test
+that should hit it. The job-flow random test and the same-cycle cases are not yet in
+the suite, so ``make coverage`` fails on these eight points until they are.
 
 Invariants
 ----------
