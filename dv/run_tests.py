@@ -14,11 +14,12 @@ COUNT = re.compile(r"(\d+) passed(?:, (\d+) failed)?")
 PYTEST = re.compile(r"(?:(\d+) failed, )?(\d+) passed")
 
 
-def run(name, cmd, timeout):
+def run(name, cmd, timeout, nice):
     start = time.monotonic()
     try:
         proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, errors="replace", timeout=timeout)
+                              text=True, errors="replace", timeout=timeout,
+                              preexec_fn=(lambda: os.nice(nice)) if nice else None)
     except subprocess.TimeoutExpired as error:
         output = error.stdout or ""
         if isinstance(output, bytes):
@@ -57,22 +58,24 @@ def main():
     args = parser.parse_args()
     build = Path(args.build).resolve()
     jobs = str(max(1, args.jobs))
+    # The top-level suite takes longest, so the other two run at a lower priority
     suites = [
-        ("model", [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model/tests"], 600),
+        ("model", [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model/tests"],
+         600, 5),
         ("cnp", [sys.executable, "dv/cnp_tb/run_cnp.py", "--build-dir", str(build / "cnp_tb"),
-                 "--jobs", jobs], 1200),
+                 "--jobs", jobs], 1200, 5),
         ("top", [sys.executable, "dv/tb/run_top.py", "--build", str(build / "top"),
-                 "--jobs", jobs], 3000),
+                 "--jobs", jobs], 3000, 0),
     ]
 
     # Suites run side by side, each one's output is printed whole once it ends
     lock = threading.Lock()
     totals = [0, 0]
 
-    def run_suite(name, cmd, timeout):
+    def run_suite(name, cmd, timeout, nice):
         with lock:
             print(f"== {name}: {' '.join(cmd)}", flush=True)
-        output, passed, failed = run(name, cmd, timeout)
+        output, passed, failed = run(name, cmd, timeout, nice)
         with lock:
             print(output.strip(), flush=True)
             totals[0] += passed

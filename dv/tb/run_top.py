@@ -26,11 +26,16 @@ BASE_FLAGS = [
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
-def run(command, timeout, log, env=None):
+def lower_priority():
+    os.nice(5)
+
+
+def run(command, timeout, log, env=None, background=False):
     start = time.monotonic()
     try:
         result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace", timeout=timeout, env=env)
+                                text=True, errors="replace", timeout=timeout, env=env,
+                                preexec_fn=lower_priority if background else None)
     except subprocess.TimeoutExpired as error:
         output = error.stdout or ""
         if isinstance(output, bytes):
@@ -52,7 +57,7 @@ def build_env(build_dir):
 
 def newest_source():
     sources = [path for folder in ("rtl", "dv/tb") for path in (ROOT / folder).rglob("*")
-               if path.is_file()]
+               if path.is_file() and path.suffix in (".sv", ".svh", ".f")]
     return max(path.stat().st_mtime for path in sources)
 
 
@@ -117,7 +122,7 @@ class Case:
         self.vectors = build_dir / "vectors" / name
         self.logs = build_dir / "logs"
         self.coverage_file = build_dir / "coverage" / f"{name}.dat"
-        self.history = history.get(name)
+        self.history = history.get(name) or {}
         self.ok = False
         self.text = ""
         self.gen_seconds = 0.0
@@ -136,8 +141,9 @@ class Case:
             return None
         generator = GENERATORS.get(case.get("generator"), GENERATOR)
         command = [sys.executable, str(generator), "--case", str(case_file), "--out", str(self.vectors)]
+        # Generators give way to the build, which holds up every simulation
         code, output, self.gen_seconds = run(command, self.args.gen_timeout,
-                                             self.logs / f"{self.name}.gen.log")
+                                             self.logs / f"{self.name}.gen.log", background=True)
         if code != 0:
             reason = "timed out" if code is None else f"exit {code}"
             first = last_line(output, ("Error", "error", "Traceback")) or output[-200:]
@@ -180,16 +186,17 @@ class Case:
 
 
 def codewords(name):
+    """Rough size of a case. Listed jobs count more, because each one is searched for."""
     try:
         case = json.loads((CASES / f"{name}.json").read_text())
-        return case.get("codewords") or len(case.get("jobs", []))
-    except (OSError, json.JSONDecodeError, AttributeError):
+        return case.get("codewords", 0) + 10 * len(case.get("jobs", []))
+    except (OSError, json.JSONDecodeError, AttributeError, TypeError):
         return 0
 
 
 def run_case(case, slots, built, report):
-    # Cases with the most codewords are generated first, unless earlier runs say otherwise
-    slots.acquire(case.history or codewords(case.name))
+    # The longest cases are generated first, by the times of earlier runs or their size
+    slots.acquire(case.history.get("gen", 0) + case.history.get("sim", 0) or codewords(case.name))
     try:
         settings = case.generate()
     finally:
@@ -201,7 +208,7 @@ def run_case(case, slots, built, report):
             case.text = built.info
         else:
             # Earlier runs give the expected time, else the size of the vectors
-            slots.acquire(case.history or vector_size(case.vectors) / 1e6)
+            slots.acquire(case.history.get("sim") or vector_size(case.vectors) / 1e6)
             try:
                 case.simulate(binary, settings)
             finally:
@@ -247,8 +254,9 @@ def main():
     (build_dir / "coverage").mkdir(exist_ok=True)
     history_file = build_dir / ("case_times_cov.json" if args.coverage else "case_times.json")
     try:
-        history = json.loads(history_file.read_text())
-    except (OSError, json.JSONDecodeError):
+        history = {name: times for name, times in json.loads(history_file.read_text()).items()
+                   if isinstance(times, dict)}
+    except (OSError, json.JSONDecodeError, AttributeError):
         history = {}
 
     # The build runs beside the generators, the simulations wait for it
@@ -293,7 +301,7 @@ def main():
 
     for case in cases:
         if case.ok:
-            history[case.name] = round(case.sim_seconds, 1)
+            history[case.name] = {"gen": round(case.gen_seconds, 1), "sim": round(case.sim_seconds, 1)}
     history_file.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
 
     if known:
