@@ -34,22 +34,36 @@ Running the suites
 ------------------
 
 ``dv/run_tests.py`` starts the three suites at the same time and prints the output of
-each one whole when it ends, followed by its count and wall time. The last line is
+each one whole when it ends, followed by its count and wall time. The model and
+check-node suites run at a lower priority (``nice`` 5), because the top-level suite
+takes longest. The last line is
 the combined count, and the exit code is non-zero when any test failed. A suite that
 times out, crashes or prints no count line is counted as a failure.
 
 The top-level runner ``dv/tb/run_top.py`` builds ``tb_top`` once with Verilator and
 runs every case on that binary. The build runs beside the case generators, so the
-model writes the vectors while the C++ compiles. Generators and simulations then
-share a pool of ``--jobs`` slots (``JOBS`` in the Makefile, the number of cores by
-default). Simulations are started longest first, by the case times of the previous
-run kept in the build folder, or by the size of the vectors when there is none. Each
+model writes the vectors while the C++ compiles, and the generators run at a lower
+priority so that they do not delay the build. Generators and simulations share a
+pool of ``--jobs`` slots (``JOBS`` in the Makefile, the number of cores by default).
+The longest cases go first, by the generator and simulation times of the previous
+run kept in the build folder. Without them, a generator is ranked by the codewords of
+its case file, where a listed job counts ten times because the model searches for
+its codeword, and a simulation by the size of its vectors. Each
 case prints one line when it ends, with the testbench summary and the times of its
 generator and simulation. A case that fails, times out or prints no ``PASS`` line is
 a failure. Cases given with ``--known-fail`` are reported as known failures and do
 not fail the run. The check-node runner ``dv/cnp_tb/run_cnp.py`` generates its
 vectors while it builds ``tb_ecn`` and ``tb_cnp``, and then runs its tests on the
 same pool size.
+
+The critical path of ``make test`` is the Verilator build of ``tb_top`` followed by
+the simulation of ``random``. Measured on the shared 8-core machine with a load
+average of 12 to 42 from other work, ``make lint elab test`` took 15.0 minutes from a
+clean build folder: 2.5 minutes for lint and elab, 9.9 for the ``tb_top`` build and
+2.6 for the last simulation (``random``, 155 s). The generators ran beside the build
+and took 50 to 573 s each under that load. The same command took about 20 minutes
+with the suites and cases run one after another. It has not been measured on an idle
+machine.
 
 When ``ccache`` is installed, both runners compile through it with the cache in the
 build folder (``CCACHE_DIR``), because CI runs with an empty home folder. A rebuild
