@@ -36,34 +36,32 @@ Running the suites
 ``dv/run_tests.py`` starts the three suites at the same time and prints the output of
 each one whole when it ends, followed by its count and wall time. The model and
 check-node suites run at a lower priority (``nice`` 5), because the top-level suite
-takes longest. The last line is
-the combined count, and the exit code is non-zero when any test failed. A suite that
-times out, crashes or prints no count line is counted as a failure.
+takes longest. The last line is the combined count, and the exit code is non-zero
+when any test failed. A suite that times out, crashes or prints no count line is
+counted as a failure.
 
 The top-level runner ``dv/tb/run_top.py`` builds ``tb_top`` once with Verilator and
 runs every case on that binary. The build runs beside the case generators, so the
 model writes the vectors while the C++ compiles, and the generators run at a lower
-priority so that they do not delay the build. Generators and simulations share a
-pool of ``--jobs`` slots (``JOBS`` in the Makefile, the number of cores by default).
-The longest cases go first, by the generator and simulation times of the previous
-run kept in the build folder. Without them, a generator is ranked by the codewords of
-its case file, where a listed job counts ten times because the model searches for
-its codeword, and a simulation by the size of its vectors. Each
-case prints one line when it ends, with the testbench summary and the times of its
-generator and simulation. A case that fails, times out or prints no ``PASS`` line is
-a failure. Cases given with ``--known-fail`` are reported as known failures and do
-not fail the run. The check-node runner ``dv/cnp_tb/run_cnp.py`` generates its
-vectors while it builds ``tb_ecn`` and ``tb_cnp``, and then runs its tests on the
-same pool size.
+priority so that they do not delay the build. Generators and simulations share a pool
+of ``--jobs`` slots (``JOBS`` in the Makefile, the number of cores by default). The
+longest cases go first, by the generator and simulation times of the previous run
+kept in the build folder. Without them, a generator is ranked by the codewords of its
+case file, where a listed job counts ten times because the model searches for its
+codeword, and a simulation by the size of its vectors. Each case prints one line when
+it ends, with the testbench summary and the times of its generator and simulation. A
+case that fails, times out or prints no ``PASS`` line is a failure. Cases given with
+``--known-fail`` are reported as known failures and do not fail the run. The
+check-node runner ``dv/cnp_tb/run_cnp.py`` generates its vectors while it builds
+``tb_ecn`` and ``tb_cnp``, and then runs its tests on the same pool size.
 
 The critical path of ``make test`` is the Verilator build of ``tb_top`` followed by
 the simulation of ``random``. Measured on the shared 8-core machine with a load
 average of 12 to 42 from other work, ``make lint elab test`` took 15.0 minutes from a
 clean build folder: 2.5 minutes for lint and elab, 9.9 for the ``tb_top`` build and
-2.6 for the last simulation (``random``, 155 s). The generators ran beside the build
-and took 50 to 573 s each under that load. The same command took about 20 minutes
-with the suites and cases run one after another. It has not been measured on an idle
-machine.
+2.7 for the simulations still running after it (``random`` alone took 155 s). The
+generators ran beside the build and took 50 to 573 s each under that load. The
+command has not been measured on an idle machine.
 
 When ``ccache`` is installed, both runners compile through it with the cache in the
 build folder (``CCACHE_DIR``), because CI runs with an empty home folder. A rebuild
@@ -156,21 +154,21 @@ it also fails on a figure under the target.
 
 The first run of ``make coverage`` gave these figures after the waivers:
 
-=======  ===============  ===============
-unit     lines            branches
-=======  ===============  ===============
-cnp      65/65 100 %      26/26 100 %
-common   21/21 100 %      16/16 100 %
-ingest   88/90 97.8 %     64/69 92.8 %
-mem      52/52 100 %      26/26 100 %
-regs     213/217 98.2 %   123/128 96.1 %
-rrc      102/102 100 %    71/74 95.9 %
-sched    292/292 100 %    143/143 100 %
-synd     171/171 100 %    62/62 100 %
-top      6/6 100 %        none
-vnp      94/94 100 %      36/36 100 %
-all      1104/1110 99.5 % 567/580 97.8 %
-=======  ===============  ===============
+=======  ==================  ==================
+unit     lines               branches
+=======  ==================  ==================
+cnp      65/65 100 %         26/26 100 %
+common   21/21 100 %         16/16 100 %
+ingest   88/90 97.8 %        64/69 92.8 %
+mem      52/52 100 %         26/26 100 %
+regs     213/217 98.2 %      123/128 96.1 %
+rrc      102/102 100 %       71/74 95.9 %
+sched    292/292 100 %       143/143 100 %
+synd     171/171 100 %       62/62 100 %
+top      6/6 100 %           none
+vnp      94/94 100 %         36/36 100 %
+all      1104/1110 99.5 %    567/580 97.8 %
+=======  ==================  ==================
 
 Without the waivers the whole RTL is at 99.2 % of lines and 96.6 % of branches. The
 arms still missed are reads of unmapped addresses and of the write-only registers, a
@@ -189,50 +187,50 @@ internal signals, and in ``dv/tb/vy_cover_ecn.sv``, which is bound into every EC
 build leaves them out, because Verilator compiles cover statements only with
 ``--coverage-user``.
 
-====================================  ==========================================  ====================
-cover point                           hit when                                    hit by
-====================================  ==========================================  ====================
-``c_out_success``                     a status beat with outcome SUCCESS          most cases
-``c_out_fail``                        a status beat with outcome FAIL             ``random``
-``c_out_aborted``                     a status beat with outcome ABORTED          ``jobs_abort``
-``c_out_timeout``                     a status beat with outcome TIMEOUT          ``jobs_timer``
-``c_out_read_error``                  a status beat with outcome READ_ERROR       ``jobs_read``
-``c_out_input_error``                 a status beat with outcome INPUT_ERROR      ``jobs_input``
-``c_out_bad_profile``                 a status beat with outcome BAD_PROFILE      ``jobs_profile``
-``c_ecn_tie_at_cut``                  the sixth and seventh best merged values    every case
-                                      of an ECN are equal
-``c_ecn_merged_saturate``             two or more sums of one symbol in an ECN,   every case
-                                      all of them 63
-``c_all_erasure_symbol``              a channel list with all LLRs 0              ``special_erasure``
-``c_valid_on_input``                  SUCCESS with 1 iteration and 0 corrected    ``special_stop``
-``c_converge_last_iteration``         success at the iteration limit of the step  ``special_stop``
-``c_profile_change_jobs_live``        an accepted profile write or commit while   job-flow random test
-                                      jobs are live
-``c_abort_jobs_queued``               an abort while two or more jobs are live    ``jobs_abort_all``
-``c_reset_in_page``                   reset while a page is half accepted         ``jobs_reset``
-``c_reset_in_packet``                 reset while an output packet is presented   ``jobs_reset``
-``c_reset_in_decode``                 reset during a decode                       ``jobs_reset``
-``c_jobs_32_live``                    32 jobs live at once                        job-flow random test
-``c_pages_busy_read_waiting``         both channel pages taken and a complete     most cases
-                                      read waiting for one
-``c_request_queue_full``              a read request held by the controller       job-flow random test
-                                      with another request waiting behind it
-``c_commit_bad_rows`` to              a commit ending with error 1 to 6           ``jobs_profile``
+========================================  ==========================================  ====================
+cover point                               hit when                                    hit by
+========================================  ==========================================  ====================
+``c_out_success``                         a status beat with outcome SUCCESS          most cases
+``c_out_fail``                            a status beat with outcome FAIL             ``random``
+``c_out_aborted``                         a status beat with outcome ABORTED          ``jobs_abort``
+``c_out_timeout``                         a status beat with outcome TIMEOUT          ``jobs_timer``
+``c_out_read_error``                      a status beat with outcome READ_ERROR       ``jobs_read``
+``c_out_input_error``                     a status beat with outcome INPUT_ERROR      ``jobs_input``
+``c_out_bad_profile``                     a status beat with outcome BAD_PROFILE      ``jobs_profile``
+``c_ecn_tie_at_cut``                      the sixth and seventh best merged values    every case
+                                          of an ECN are equal
+``c_ecn_merged_saturate``                 two or more sums of one symbol in an ECN,   every case
+                                          all of them 63
+``c_all_erasure_symbol``                  a channel list with all LLRs 0              ``special_erasure``
+``c_valid_on_input``                      SUCCESS with 1 iteration and 0 corrected    ``special_stop``
+``c_converge_last_iteration``             success at the iteration limit of the step  ``special_stop``
+``c_profile_change_jobs_live``            an accepted profile write or commit while   job-flow random test
+                                          jobs are live
+``c_abort_jobs_queued``                   an abort while two or more jobs are live    ``jobs_abort_all``
+``c_reset_in_page``                       reset while a page is half accepted         ``jobs_reset``
+``c_reset_in_packet``                     reset while an output packet is presented   ``jobs_reset``
+``c_reset_in_decode``                     reset during a decode                       ``jobs_reset``
+``c_jobs_32_live``                        32 jobs live at once                        job-flow random test
+``c_pages_busy_read_waiting``             both channel pages taken and a complete     most cases
+                                          read waiting for one
+``c_request_queue_full``                  a read request held by the controller       job-flow random test
+                                          with another request waiting behind it
+``c_commit_bad_rows`` to                  a commit ending with error 1 to 6           ``jobs_profile``
 ``c_commit_zero_coef``
-``c_profile_nonzero_stall``           a commit whose stall pattern is not zero    ``stall_example``
-``c_same_cycle_read_write``           a read and a write of one register          ``jobs_reset``
-                                      execute in one cycle
-``c_same_cycle_profile_write_create`` a profile write or commit executes in the   same-cycle cases
-                                      cycle of a job creation naming it
-``c_same_cycle_abort_end``            an abort of a job in the cycle of its end   same-cycle cases
-                                      decision
-``c_same_cycle_expiry_response``      a response closes a read in the cycle its   same-cycle cases
-                                      timer expires
-``c_same_cycle_status_decode``        a status-only packet waits in the cycle a   same-cycle cases
-                                      decode packet becomes pending
-``c_same_cycle_counter_events``       two read timers expire in one cycle, the    same-cycle cases
-                                      two events of ``CNT_TIMEOUT``
-====================================  ==========================================  ====================
+``c_profile_nonzero_stall``               a commit whose stall pattern is not zero    ``stall_example``
+``c_same_cycle_read_write``               a read and a write of one register          ``jobs_reset``
+                                          execute in one cycle
+``c_same_cycle_profile_write_create``     a profile write or commit executes in the   same-cycle cases
+                                          cycle of a job creation naming it
+``c_same_cycle_abort_end``                an abort of a job in the cycle of its end   same-cycle cases
+                                          decision
+``c_same_cycle_expiry_response``          a response closes a read in the cycle its   same-cycle cases
+                                          timer expires
+``c_same_cycle_status_decode``            a status-only packet waits in the cycle a   same-cycle cases
+                                          decode packet becomes pending
+``c_same_cycle_counter_events``           two read timers expire in one cycle, the    same-cycle cases
+                                          two events of ``CNT_TIMEOUT``
+========================================  ==========================================  ====================
 
 The last column names the case that hits the point in the current suite, or the test
 that should hit it. The job-flow random test and the same-cycle cases are not yet in
