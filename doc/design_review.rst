@@ -82,3 +82,30 @@ Second review
      and hardware could disagree.                            engine and the model. PROF_TIMING reports     checked in every case
                                                              T_iter.
 ===  ============================================  ========  ============================================  ==============================
+
+Third review
+------------
+
+The job queue, the register read path and the first whole-design synthesis were
+reviewed with the same method. Rows 17 to 19 changed the block, row 20 is open.
+
+===  ============================================  ========  ============================================  ==============================
+#    failing case                                  severity  fix                                           test or run
+===  ============================================  ========  ============================================  ==============================
+17   Requests leave lowest tag first. With a slow  high      Requests and status-only completions leave    jobs_request_order,
+     controller and low tags failing step 0 again            ``vy_rrc`` through FIFOs of tags in the order flow_order_reuse, flow
+     and again, a high tag waits without bound.              they became sendable, lowest tag first within cases; formal proof of
+                                                             one cycle, with no search on the issue path.  ``vy_rrc`` at 4 tags
+18   A ``PROF_ENTRY`` read waits behind a commit   medium    Entry writes are held while an entry read     race_commit_read; formal
+     of another profile, a write to the same entry           waits, and run in the cycle the read goes     proof of ``vy_regs``
+     follows, and the read returns the new value.            out, so the RAM returns the old word.
+19   The same-cycle rules could not be aimed at,   medium    ``interface.rst`` defines the cycle of every  race_* cases, both sides of
+     because the document did not say when a                 compared event (creation, read complete,      each boundary
+     register write acts or a timer expires.                 write execution, abort mark, timer expiry).
+20   The whole-design synthesis misses 425 MHz by  high      None yet. The input stream header reaches     make synth (listed in the
+     284 ps. The input stream header feeds job               three units in one cycle. Registering the     README's known issues)
+     creation in ``vy_rrc`` and the profile counts           input in ``vy_ingest`` moves T_conv by one
+     in ``vy_regs`` in the same cycle, and the               cycle, and the specification, model and
+     ``vy_cnp`` buffer read address drives 32                tests move with it. The read address needs a
+     macros from one unbuffered net.                         register copy per lane.
+===  ============================================  ========  ============================================  ==============================
