@@ -93,9 +93,10 @@ reviewed with the same method. Rows 17 to 19 changed the block, row 20 is open.
 #    failing case                                  severity  fix                                           test or run
 ===  ============================================  ========  ============================================  ==============================
 17   Requests leave lowest tag first. With a slow  high      Requests and status-only completions leave    jobs_request_order,
-     controller and low tags failing step 0 again            ``vy_rrc`` through FIFOs of tags in the order flow_order_reuse, flow
-     and again, a high tag waits without bound.              they became sendable, lowest tag first within cases; formal proof of
-                                                             one cycle, with no search on the issue path.  ``vy_rrc`` at 4 tags
+     controller and low tags failing step 0 again            ``vy_rrc`` through FIFOs of tags in the       flow_order_reuse, flow
+     and again, a high tag waits without bound.              order they became sendable, lowest tag first  cases; formal proof of
+                                                             within one cycle, with no search on the       ``vy_rrc`` at 4 tags
+                                                             issue path.
 18   A ``PROF_ENTRY`` read waits behind a commit   medium    Entry writes are held while an entry read     race_commit_read; formal
      of another profile, a write to the same entry           waits, and run in the cycle the read goes     proof of ``vy_regs``
      follows, and the read returns the new value.            out, so the RAM returns the old word.
