@@ -93,20 +93,21 @@ reviewed with the same method. Rows 17 to 19 changed the block, row 20 is open.
 #    failing case                                  severity  fix                                           test or run
 ===  ============================================  ========  ============================================  ==============================
 17   Requests leave lowest tag first. With a slow  high      Requests and status-only completions leave    jobs_request_order,
-     controller and low tags failing step 0 again            ``vy_rrc`` through FIFOs of tags in the       flow_order_reuse, flow
-     and again, a high tag waits without bound.              order they became sendable, lowest tag first  cases; formal proof of
-                                                             within one cycle, with no search on the       ``vy_rrc`` at 4 tags
+     controller and low tags failing step 0 again            ``vy_rrc`` through FIFOs of tags in the       flow_order_reuse, flow cases;
+     and again, a high tag waits without bound.              order they became sendable, lowest tag first  formal proof of ``vy_rrc`` at
+                                                             within one cycle, with no search on the       4 tags
                                                              issue path.
-18   A ``PROF_ENTRY`` read waits behind a commit   medium    Entry writes are held while an entry read     race_commit_read; formal
-     of another profile, a write to the same entry           waits, and run in the cycle the read goes     proof of ``vy_regs``
-     follows, and the read returns the new value.            out, so the RAM returns the old word.
+18   A ``PROF_ENTRY`` read waits behind a commit   medium    Entry writes are held while an entry read     race_commit_read; formal proof
+     of another profile, a write to the same                 waits, and run in the cycle the read goes     of ``vy_regs``
+     entry follows, and the read returns the new             out, so the RAM returns the old word.
+     value.
 19   The same-cycle rules could not be aimed at,   medium    ``interface.rst`` defines the cycle of every  race_* cases, both sides of
      because the document did not say when a                 compared event (creation, read complete,      each boundary
      register write acts or a timer expires.                 write execution, abort mark, timer expiry).
-20   The whole-design synthesis misses 425 MHz by  high      None yet. The input stream header reaches     make synth (listed in the
-     284 ps. The input stream header feeds job               three units in one cycle. Registering the     README's known issues)
-     creation in ``vy_rrc`` and the profile counts           input in ``vy_ingest`` moves T_conv by one
-     in ``vy_regs`` in the same cycle, and the               cycle, and the specification, model and
-     ``vy_cnp`` buffer read address drives 32                tests move with it. The read address needs a
-     macros from one unbuffered net.                         register copy per lane.
+20   The whole-design synthesis misses 425 MHz by  high      None yet. Registering the input in            make synth (listed in the
+     284 ps. The input stream header feeds job               ``vy_ingest`` moves T_conv by one cycle, and  README's known issues)
+     creation in ``vy_rrc`` and the profile                  the specification, model and tests move with
+     counts in ``vy_regs`` in the same cycle, and            it. The read address needs a register copy
+     the ``vy_cnp`` buffer read address drives 32            per lane.
+     macros from one unbuffered net.
 ===  ============================================  ========  ============================================  ==============================
