@@ -213,7 +213,7 @@ them. It checks:
 Where the specification leaves the outcome free, the model accepts exactly the
 outcomes it allows and follows the one that the job's packet shows:
 
-=============================================  ====================================
+=============================================  ===========================================
 event                                          accepted outcomes
 =============================================  ===========================================
 abort whose write window covers the decode     ABORTED at the decode's step, or the
