@@ -130,8 +130,13 @@ def main():
     parser.add_argument("--known-fail", action="append", default=[], metavar="NAME")
     parser.add_argument("--report-only", action="store_true", help="report on the data of the last run")
     parser.add_argument("--strict", action="store_true", help="fail on a figure under the target")
+    parser.add_argument("--known-miss", action="append", default=[], metavar="NAME",
+                        help="cover point listed as a known gap, reported but not failed")
     parser.add_argument("--blocks", type=int, default=5, help="uncovered blocks listed per unit")
     args = parser.parse_args()
+    sys.path.insert(0, str(ROOT / "dv"))
+    from run_tests import KNOWN_FAIL  # noqa: E402, the suite's own list of known failures
+    args.known_fail += list(KNOWN_FAIL)
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     problems = []
@@ -262,9 +267,18 @@ def main():
     out.append("Test-plan cover points")
     if not covers:
         problems.append("no test-plan cover points in the coverage data")
-    missed = [name for name, count in sorted(covers.items()) if count == 0]
+    missed = [name for name, count in sorted(covers.items())
+              if count == 0 and name not in args.known_miss]
     for name, count in sorted(covers.items()):
-        out.append(f"  {name:36} {count:>10}{'  NOT HIT' if count == 0 else ''}")
+        note = ""
+        if count == 0:
+            note = "  NOT HIT (known gap)" if name in args.known_miss else "  NOT HIT"
+        elif name in args.known_miss:
+            note = "  (listed as a known gap)"
+        out.append(f"  {name:36} {count:>10}{note}")
+    for name in args.known_miss:
+        if name not in covers:
+            problems.append(f"known gap {name} names no cover point")
     if missed:
         problems.append(f"{len(missed)} cover points not hit: {' '.join(missed)}")
     if args.strict and below:
