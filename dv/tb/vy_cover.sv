@@ -76,10 +76,10 @@ module vy_cover
   // Profiles and commits
   logic profile_write;
 
-  assign profile_write = tb_top.u_dut.u_regs.wr_apply &&
-      (tb_top.u_dut.u_regs.aw_sel_q inside {
-      tb_top.u_dut.u_regs.RegProfRows, tb_top.u_dut.u_regs.RegProfDeg,
-      tb_top.u_dut.u_regs.RegProfEntry, tb_top.u_dut.u_regs.RegProfCommit});
+  assign profile_write = tb_top.u_dut.u_regs.u_file.wr_apply &&
+      (tb_top.u_dut.u_regs.u_axil.aw_req_q.sel inside {
+      vy_regs_pkg::RegProfRows, vy_regs_pkg::RegProfDeg,
+      vy_regs_pkg::RegProfEntry, vy_regs_pkg::RegProfCommit});
 
   c_profile_change_jobs_live :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -126,7 +126,7 @@ module vy_cover
   c_request_queue_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   tb_top.u_dut.rd_req_valid_o && !tb_top.u_dut.rd_req_ready_i &&
-                  tb_top.u_dut.u_rrc.req_pend_q != '0);
+                  tb_top.u_dut.u_rrc.req_fifo_valid);
 
   // Reset under traffic. The flags are sampled before reset and start from zero, so
   // that the reset at time zero does not count.
@@ -156,24 +156,24 @@ module vy_cover
   // Simultaneous requests, each in its exact cycle
   logic same_register;
 
-  assign same_register = tb_top.u_dut.u_regs.aw_sel_q == tb_top.u_dut.u_regs.ar_sel_q &&
-      tb_top.u_dut.u_regs.aw_prof_q == tb_top.u_dut.u_regs.ar_prof_q &&
-      tb_top.u_dut.u_regs.aw_row_q == tb_top.u_dut.u_regs.ar_row_q &&
-      tb_top.u_dut.u_regs.aw_edge_q == tb_top.u_dut.u_regs.ar_edge_q;
+  assign same_register = tb_top.u_dut.u_regs.u_axil.aw_req_q.sel == tb_top.u_dut.u_regs.u_axil.ar_req_q.sel &&
+      tb_top.u_dut.u_regs.u_axil.aw_req_q.prof == tb_top.u_dut.u_regs.u_axil.ar_req_q.prof &&
+      tb_top.u_dut.u_regs.u_axil.aw_req_q.row == tb_top.u_dut.u_regs.u_axil.ar_req_q.row &&
+      tb_top.u_dut.u_regs.u_axil.aw_req_q.edge_idx == tb_top.u_dut.u_regs.u_axil.ar_req_q.edge_idx;
 
   c_same_cycle_read_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  tb_top.u_dut.u_regs.wr_exec &&
-                  (tb_top.u_dut.u_regs.rd_exec || tb_top.u_dut.u_regs.rd_ram) && same_register);
+                  tb_top.u_dut.u_regs.u_axil.wr_exec &&
+                  (tb_top.u_dut.u_regs.u_axil.rd_exec || tb_top.u_dut.u_regs.u_axil.rd_ram) && same_register);
 
   c_same_cycle_profile_write_create :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  tb_top.u_dut.u_regs.wr_exec &&
-                  (tb_top.u_dut.u_regs.aw_sel_q inside {
-                  tb_top.u_dut.u_regs.RegProfRows, tb_top.u_dut.u_regs.RegProfDeg,
-                  tb_top.u_dut.u_regs.RegProfEntry, tb_top.u_dut.u_regs.RegProfCommit}) &&
+                  tb_top.u_dut.u_regs.u_axil.wr_exec &&
+                  (tb_top.u_dut.u_regs.u_axil.aw_req_q.sel inside {
+                  vy_regs_pkg::RegProfRows, vy_regs_pkg::RegProfDeg,
+                  vy_regs_pkg::RegProfEntry, vy_regs_pkg::RegProfCommit}) &&
                   tb_top.u_dut.ingest_ev.create &&
-                  tb_top.u_dut.ingest_ev.profile == tb_top.u_dut.u_regs.aw_prof_q);
+                  tb_top.u_dut.ingest_ev.profile == tb_top.u_dut.u_regs.u_axil.aw_req_q.prof);
 
   c_same_cycle_abort_end :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
