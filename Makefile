@@ -6,7 +6,7 @@ TOP      := vy_nbldpc
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint elab test test-model test-cnp test-top synth mutants accuracy clean
+.PHONY: all lint elab test test-model test-cnp test-top formal synth mutants accuracy clean
 
 all: lint elab test
 
@@ -32,6 +32,13 @@ test-cnp:
 
 test-top:
 	$(PYTHON) dv/tb/run_top.py
+
+# Every dv/formal/*/*.sby, proofs that fail on a listed known issue named here
+FORMAL_KNOWN_FAIL :=
+
+formal:
+	$(PYTHON) scripts/run_formal.py --build $(BUILD)/formal --jobs $(JOBS) \
+	  $(addprefix --known-fail ,$(FORMAL_KNOWN_FAIL))
 
 # Slow-corner libraries of the standard cells and the memory macros
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM

@@ -225,8 +225,22 @@ module vy_sched_ctrl
   assign prof_o              = prof_q;
   assign cpage_o             = cpage_q;
 
-  `VY_ASSERT(a_queue_overflow, rdy_valid_i |-> !queue_valid_q[QueueDepth-1] || start || |drop)
-  `VY_ASSERT(a_queue_order, !queue_valid_q[0] |-> !queue_valid_q[1])
+  `VY_PROVE(a_queue_overflow, !rdy_valid_i || !queue_valid_q[QueueDepth-1] || start || |drop)
+  `VY_PROVE(a_queue_order, queue_valid_q[0] || !queue_valid_q[1])
+
+  // Pages held here are all different, and a ready page is none of them
+  logic [QueueDepth-1:0] queue_page_busy;
+  logic [QueueDepth-1:0] queue_page_ready;
+
+  for (genvar i = 0; i < QueueDepth; i++) begin : g_page_check
+    assign queue_page_busy[i]  = queue_valid_q[i] && busy_q && queue_q[i].page == cpage_q;
+    assign queue_page_ready[i] = queue_valid_q[i] && rdy_valid_i && queue_q[i].page == rdy_i.page;
+  end
+
+  `VY_PROVE(a_pages_distinct, queue_page_busy == '0 &&
+                              !(&queue_valid_q && queue_q[0].page == queue_q[1].page))
+  `VY_PROVE(a_ready_page_new, queue_page_ready == '0 &&
+                              !(rdy_valid_i && busy_q && rdy_i.page == cpage_q))
   `VY_ASSERT(a_start_idle, start |-> !busy_q)
   `VY_ASSERT(a_iter_limit, busy_q |-> iter_q <= limit_q && iter_q != '0)
   `VY_ASSERT(a_syn_running, syn_valid_i |-> busy_q && !hold_q)

@@ -1,0 +1,89 @@
+#!/usr/bin/env python3
+"""Runs every dv/formal/*/*.sby with SymbiYosys and prints one line per proof."""
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[1]
+TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2"]
+
+
+def option(text, key):
+    found = re.search(rf"^\s*{key}\s+(\S+)", text, re.M)
+    return found.group(1) if found else "-"
+
+
+def prove(sby, build, timeout):
+    name = f"{sby.parent.name}/{sby.stem}"
+    text = sby.read_text()
+    workdir = build / sby.parent.name / sby.stem
+    workdir.parent.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
+    proc = subprocess.Popen(["sby", "-f", "-d", str(workdir), str(sby)], cwd=sby.parent,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
+    try:
+        out, _ = proc.communicate(timeout=timeout)
+        status = re.findall(r"DONE \((PASS|FAIL|UNKNOWN|ERROR|TIMEOUT)", out)
+        result = status[-1] if status else "ERROR"
+        if result == "PASS" and proc.returncode != 0:
+            result = "ERROR"
+    except subprocess.TimeoutExpired:
+        # The solvers run in the proof's own process group
+        os.killpg(proc.pid, signal.SIGKILL)
+        out, _ = proc.communicate()
+        result = "TIMEOUT"
+    seconds = time.monotonic() - start
+    (build / sby.parent.name / f"{sby.stem}.out").write_text(out)
+    return name, option(text, "mode"), option(text, "depth"), result, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/formal")
+    parser.add_argument("--jobs", type=int, default=4, help="at most four run at once")
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per proof")
+    parser.add_argument("--known-fail", action="append", default=[], metavar="DIR/NAME",
+                        help="report this proof separately when it fails")
+    args = parser.parse_args()
+
+    missing = [tool for tool in TOOLS if shutil.which(tool) is None]
+    if missing:
+        print(f"ERROR missing tools: {' '.join(missing)}")
+        return 1
+    proofs = sorted((REPO / "dv" / "formal").glob("*/*.sby"))
+    if not proofs:
+        print("ERROR no .sby file under dv/formal")
+        return 1
+
+    build = Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=max(1, min(args.jobs, 4))) as pool:
+        results = list(pool.map(lambda sby: prove(sby, build, args.timeout), proofs))
+
+    failed, known = [], []
+    for name, mode, depth, result, seconds in results:
+        note = ""
+        if result != "PASS":
+            if result == "FAIL" and name in args.known_fail:
+                known.append(name)
+                note = "  (known failure)"
+            else:
+                failed.append(name)
+        print(f"{name:<24} {mode:<6} depth {depth:<4} {result:<8} {seconds:7.1f} s{note}")
+    if known:
+        print(f"{len(known)} known failures: {' '.join(known)}")
+    print(f"{len(results) - len(failed) - len(known)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
