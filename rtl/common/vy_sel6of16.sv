@@ -5,7 +5,9 @@
 module vy_sel6of16
   import vy_pkg::*;
 #(
-  parameter int unsigned W = PostW
+  parameter int unsigned W = PostW,
+  // Fewer candidates only for the proofs
+  parameter int unsigned Cands = GfSize
 ) (
   input logic clk_i,
   /* verilator lint_off UNUSEDSIGNAL */  // reset is unused, kept for a uniform port list
@@ -13,8 +15,8 @@ module vy_sel6of16
   /* verilator lint_on UNUSEDSIGNAL */
   input logic en_i,
 
-  input logic [GfSize-1:0][W-1:0] val_i,
-  input logic [GfSize-1:0]        valid_i,
+  input logic [Cands-1:0][W-1:0] val_i,
+  input logic [Cands-1:0]        valid_i,
 
   output gf_t  [Nm-1:0]        sym_o,
   output logic [Nm-1:0][W-1:0] val_o
@@ -25,14 +27,14 @@ module vy_sel6of16
   localparam int unsigned RankW = 4;
 
   // Stage 1: beats[x][y] is set when candidate x ranks ahead of candidate y
-  logic [GfSize-1:0][GfSize-1:0] beats_d;
-  logic [GfSize-1:0][GfSize-1:0] beats_q;
-  logic [GfSize-1:0][W-1:0]      val_q;
+  logic [Cands-1:0][Cands-1:0] beats_d;
+  logic [Cands-1:0][Cands-1:0] beats_q;
+  logic [Cands-1:0][W-1:0]      val_q;
 
   always_comb begin
     beats_d = '0;
-    for (int x = 0; x < GfSize; x++) begin
-      for (int y = 0; y < GfSize; y++) begin
+    for (int x = 0; x < Cands; x++) begin
+      for (int y = 0; y < Cands; y++) begin
         if (x < y) begin
           beats_d[x][y] = valid_i[x] && (!valid_i[y] || val_i[x] <= val_i[y]);
         end else if (x > y) begin
@@ -50,14 +52,14 @@ module vy_sel6of16
   end
 
   // Stage 2: rank is the number of candidates ahead, slot k takes rank k
-  logic [GfSize-1:0][RankW-1:0] rank;
+  logic [Cands-1:0][RankW-1:0] rank;
   gf_t  [Nm-1:0]                sym_d;
   logic [Nm-1:0][W-1:0]         val_d;
 
   always_comb begin
-    for (int x = 0; x < GfSize; x++) begin
+    for (int x = 0; x < Cands; x++) begin
       rank[x] = '0;
-      for (int y = 0; y < GfSize; y++) begin
+      for (int y = 0; y < Cands; y++) begin
         rank[x] = rank[x] + RankW'(beats_q[y][x]);
       end
     end
@@ -67,7 +69,7 @@ module vy_sel6of16
     for (int k = 0; k < Nm; k++) begin
       sym_d[k] = '0;
       val_d[k] = '0;
-      for (int x = 0; x < GfSize; x++) begin
+      for (int x = 0; x < Cands; x++) begin
         if (rank[x] == RankW'(k)) begin
           sym_d[k] = sym_d[k] | gf_t'(x);
           val_d[k] = val_d[k] | val_q[x];
@@ -83,6 +85,44 @@ module vy_sel6of16
     end
   end
 
-  `VY_ASSERT_INIT(a_nm_fits, Nm <= GfSize)
+  // Checks
+  function automatic logic enough_valid(input logic [Cands-1:0][Cands-1:0] beats);
+    int unsigned count;
+    count = 0;
+    for (int row = 0; row < Cands; row++) begin
+      count += 32'(|beats[row]);
+    end
+    return count >= Nm;
+  endfunction
+
+  function automatic logic antisymmetric(input logic [Cands-1:0][Cands-1:0] beats);
+    logic ok;
+    ok = 1'b1;
+    for (int row = 0; row < Cands; row++) begin
+      for (int col = 0; col < Cands; col++) begin
+        if (beats[row][col] && beats[col][row]) begin
+          ok = 1'b0;
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic ordered(input gf_t [Nm-1:0] sym, input logic [Nm-1:0][W-1:0] val);
+    logic ok;
+    ok = 1'b1;
+    for (int slot = 1; slot < Nm; slot++) begin
+      if (val[slot] < val[slot-1] || (val[slot] == val[slot-1] && sym[slot] <= sym[slot-1])) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  `VY_ASSERT_INIT(a_nm_fits, Nm <= Cands && Cands <= GfSize)
+  // A valid candidate beats every invalid one, and all valid ones but the last beat
+  // another, so at least Nm candidates that beat another mean at least Nm valid ones
+  `VY_PROVE(a_beats_antisymmetric, antisymmetric(beats_q))
+  `VY_PROVE(a_slots_ordered, !enough_valid(beats_q) || ordered(sym_d, val_d))
 
 endmodule

@@ -199,8 +199,9 @@ module vy_synd_out
       a_dec_end_rows,
       dec_take |-> dec_end_i.rows >= RowCntW'(NumCols - PayloadCols) && dec_end_i.rows <= RowCntW'(MaxRows))
   `VY_ASSERT(a_dec_end_emit, dec_take |-> !dec_end_i.aborted)
-  `VY_ASSERT(a_beat_range, busy_q |-> beat_q <= pay_beats_q)
-  `VY_ASSERT(a_load_exclusive, !(dec_load && so_load))
-  `VY_ASSERT(a_tuser_last, m_axis_tvalid_o |-> m_axis_tuser_o == m_axis_tlast_o)
+  `VY_PROVE(a_beat_range, !busy_q || beat_q <= pay_beats_q)
+  `VY_PROVE(a_load_exclusive, !(dec_load && so_load))
+  `VY_PROVE(a_tuser_last, !m_axis_tvalid_o || m_axis_tuser_o == m_axis_tlast_o)
+  `VY_PROVE(a_status_only_idle, !so_load || (!busy_q && !dec_take))
 
 endmodule

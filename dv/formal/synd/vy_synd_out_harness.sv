@@ -1,0 +1,157 @@
+// Proof harness of the vy_synd output stream. The end decisions and status-only
+// completions are free inputs under the rules of vy_sched_ctrl and vy_rrc, and a
+// monitor on m_axis checks every packet against the end decision that made it.
+module vy_synd_out_harness
+  import vy_pkg::*;
+#(
+  parameter int unsigned PayloadCols = NumCols - MaxRows
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic                                   dec_end_valid_i,
+  input dec_end_t                               dec_end_i,
+  input gf_t          [PayloadCols-1:0][Z-1:0] copy_i,
+  input logic         [     CountW-1:0]        corrected_i,
+  input logic                                   so_valid_i,
+  input status_only_t                           so_i,
+  input logic                                   m_axis_tready_i
+);
+
+  localparam int unsigned PayBeats = PayloadCols * Z / SymsPerBeat;
+  localparam int unsigned CountBits = 8;
+
+  logic             obuf_free;
+  logic             so_ready;
+  logic             tvalid;
+  logic [AxisW-1:0] tdata;
+  logic             tlast;
+  logic             tuser;
+  status_t          status;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  vy_synd_out #(
+    .PayloadCols(PayloadCols)
+  ) u_dut (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .dec_end_valid_i(dec_end_valid_i),
+    .dec_end_i      (dec_end_i),
+    .copy_i         (copy_i),
+    .corrected_i    (corrected_i),
+    .obuf_free_o    (obuf_free),
+    .so_valid_i     (so_valid_i),
+    .so_i           (so_i),
+    .so_ready_o     (so_ready),
+    .m_axis_tvalid_o(tvalid),
+    .m_axis_tready_i(m_axis_tready_i),
+    .m_axis_tdata_o (tdata),
+    .m_axis_tlast_o (tlast),
+    .m_axis_tuser_o (tuser),
+    .pkt_done_o     (),
+    .pkt_done_tag_o ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign status = status_t'(tdata);
+
+  logic dec_take;
+  logic accept;
+  logic decode_outcome;
+
+  assign dec_take = dec_end_valid_i && dec_end_i.emit;
+  assign accept   = tvalid && m_axis_tready_i;
+  assign decode_outcome = status.outcome == OutSuccess || status.outcome == OutFail;
+
+  // Environment: reset first. An emitting end decision waits for a free output
+  // buffer, names a profile of 8 rows and is never an abort. Status-only
+  // completions are never SUCCESS or FAIL and hold until taken.
+  logic         started_q = 1'b0;
+  logic         so_wait_q;
+  status_only_t so_held_q;
+
+  always @(posedge clk_i) begin
+    started_q <= 1'b1;
+    so_wait_q <= rst_ni && so_valid_i && !so_ready;
+    so_held_q <= so_i;
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+    if (dec_take) begin
+      assume (obuf_free && !dec_end_i.aborted);
+      assume (dec_end_i.rows == RowCntW'(NumCols - PayloadCols));
+    end
+    if (so_valid_i) begin
+      assume (so_i.outcome != OutSuccess && so_i.outcome != OutFail);
+    end
+    if (so_wait_q) begin
+      assume (so_valid_i && so_i == so_held_q);
+    end
+  end
+
+  // Monitor: the pending decode packet, its payload beats so far and its wait
+  logic                 pending_q;
+  logic                 pending_success_q;
+  logic [CountBits-1:0] beats_q;
+  logic [CountBits-1:0] wait_q;
+  logic                 ready_high_q;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      beats_q   <= '0;
+    end else begin
+      if (accept && !tlast) begin
+        beats_q <= beats_q + 1'b1;
+      end
+      if (accept && tlast) begin
+        beats_q <= '0;
+        if (decode_outcome) begin
+          pending_q <= 1'b0;
+        end
+      end
+      if (dec_take) begin
+        pending_q         <= 1'b1;
+        pending_success_q <= dec_end_i.success;
+        wait_q            <= '0;
+        ready_high_q      <= 1'b1;
+      end else begin
+        if (wait_q != '1) begin
+          wait_q <= wait_q + 1'b1;
+        end
+        ready_high_q <= ready_high_q && m_axis_tready_i;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // No end decision is lost and no payload goes out without one
+      if (dec_take) begin
+        a_no_lost_decision : assert (!pending_q);
+      end
+      if (accept && !tlast) begin
+        a_payload_in_packet : assert (pending_q && beats_q < CountBits'(PayBeats));
+      end
+
+      // A decode packet is all its payload beats and then its status, and a
+      // status-only packet never falls inside one
+      if (accept && tlast && decode_outcome) begin
+        a_decode_status : assert (pending_q && beats_q == CountBits'(PayBeats));
+        a_decode_outcome : assert ((status.outcome == OutSuccess) == pending_success_q);
+      end
+      if (accept && tlast && !decode_outcome) begin
+        a_status_only_alone : assert (beats_q == '0);
+      end
+      if (tvalid) begin
+        a_tuser_on_status : assert (tuser == tlast);
+      end
+
+      // With ready held high the packet is out two cycles after its last beat
+      if (pending_q && ready_high_q) begin
+        a_packet_bound : assert (wait_q <= CountBits'(PayBeats + 2));
+      end
+    end
+  end
+
+endmodule
