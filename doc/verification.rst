@@ -93,3 +93,58 @@ ECN output holds six distinct symbols in order of reliability (in ``vy_ecn``), a
 reports success only with a zero full syndrome (in ``vy_synd``), and the latency
 follows the formula (checked on every packet by the testbench). Handshakes, FIFOs and
 the stream order of ``vy_sched`` carry their own assertions.
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*/*.sby`` with SymbiYosys, four at a time, and
+prints one line per proof with its mode, depth, result and wall time. It fails when a
+proof fails, ends undecided or in error, runs past ten minutes, when a tool is missing
+or when no proof is found. A proof that fails on a listed known issue is named in
+``FORMAL_KNOWN_FAIL`` in the ``Makefile`` and reported apart.
+
+The properties of the RTL are written with ``VY_PROVE``, so each one is a concurrent
+assertion in every Verilator run and a clocked immediate assertion under ``FORMAL``.
+Each proof has a small harness in its folder that instantiates the units, holds the
+environment assumptions (reset in the first cycle and the input rules of the
+specification) and adds the properties that span more than one unit or need a
+reference. Those harness properties run only in the proofs.
+
+=================  ============================================  =================  ===========  ==========================================
+proof              what it proves                                size               mode         what it leaves out
+=================  ============================================  =================  ===========  ==========================================
+``sel/sel6of16``   ``vy_sel6of16`` against ``select``: slot k    7 candidates       prove,       16 candidates, because the solver does not
+                   holds the best valid candidate left after     (``Cands``),       k-induction  finish the counting argument behind the
+                   slots 0 to k-1 with its value, ties to the    6-bit values       depth 4      ranks within ten minutes at full size.
+                   lower symbol, for any values and mask.                                        With fewer than six valid candidates only
+                   Also ``a_beats_antisymmetric`` and                                            the filled slots are checked.
+                   ``a_slots_ordered``
+``pages/pages``    ``vy_ingest`` with ``vy_sched_ctrl``: every   full size          prove, PDR   The page data. The strobe-count memory
+                   channel page has exactly one owner (free,                                     and the selectors of ``vy_ingest`` are
+                   converting, queued or decoding), free plus                                    black boxes. Job state, aborts, timers,
+                   held pages equal two, a conversion takes a                                    the syndrome result and the output
+                   free page, and decodes start in the order                                     buffer are free inputs, which covers
+                   their pages became ready. Also the seven                                      more than ``vy_rrc`` and ``vy_synd`` can
+                   ``VY_PROVE`` lines of both units                                              do.
+``synd/synd_out``  ``vy_synd_out`` on ``m_axis``: every           28 payload         prove, PDR   The syndrome and the decisions. The end
+                   emitting end decision is taken with no        columns            (unbounded)  decisions come from free inputs under
+                   packet pending, gives one packet of all its   (``PayloadCols``,               the rules of ``vy_sched_ctrl``, so the
+                   payload beats and then its status beat, a     8-row profiles)                 link from a zero syndrome to SUCCESS is
+                   status-only beat never falls inside it,                                       not proved. The payload contents.
+                   SUCCESS appears exactly for a successful
+                   decision, TUSER marks the status beat, and
+                   with ready held high the packet leaves
+                   within 58 cycles. Also the four ``VY_PROVE``
+                   lines of the unit
+=================  ============================================  =================  ===========  ==========================================
+
+The harness of ``pages`` checks the ready order against its own list of ready pages,
+from which a dropped page is removed, and the owner count through the state of both
+units, because no single module sees both sides.
+
+Not yet proved: the ECN invariant and the link from a zero syndrome accumulator to a
+SUCCESS status. For the ECN we tried a harness that holds the selector outputs to the
+contract of ``sel``, but neither k-induction nor PDR finished within five minutes,
+even with every input LLR below 4. The ECN invariant is therefore checked only in
+simulation, by ``a_out_distinct``, ``a_out_ordered`` and ``a_out_first_zero`` in
+``vy_ecn``.

@@ -29,7 +29,7 @@ module vy_sel6of16
   // Stage 1: beats[x][y] is set when candidate x ranks ahead of candidate y
   logic [Cands-1:0][Cands-1:0] beats_d;
   logic [Cands-1:0][Cands-1:0] beats_q;
-  logic [Cands-1:0][W-1:0]      val_q;
+  logic [Cands-1:0][    W-1:0] val_q;
 
   always_comb begin
     beats_d = '0;
@@ -53,8 +53,8 @@ module vy_sel6of16
 
   // Stage 2: rank is the number of candidates ahead, slot k takes rank k
   logic [Cands-1:0][RankW-1:0] rank;
-  gf_t  [Nm-1:0]                sym_d;
-  logic [Nm-1:0][W-1:0]         val_d;
+  gf_t  [   Nm-1:0]            sym_d;
+  logic [   Nm-1:0][    W-1:0] val_d;
 
   always_comb begin
     for (int x = 0; x < Cands; x++) begin

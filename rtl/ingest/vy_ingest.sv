@@ -581,8 +581,9 @@ module vy_ingest
       ((free_cnt_q == FreeCntW'(1)) && (free_head_q != page_release_page_i));
   `VY_PROVE(a_release_busy_page, !page_release_i || release_busy)
   `VY_PROVE(a_free_count, free_cnt_q <= AllFree)
-  `VY_PROVE(a_conv_page_not_free, !conv_active_q || free_cnt_q == '0 ||
-                                  (free_cnt_q == FreeCntW'(1) && free_head_q != conv_page_q))
+  `VY_PROVE(
+    a_conv_page_not_free,
+    !conv_active_q || free_cnt_q == '0 || (free_cnt_q == FreeCntW'(1) && free_head_q != conv_page_q))
   `VY_ASSERT(a_start_idle, conv_start |-> !conv_active_q)
   `VY_ASSERT(a_chw_ordered, chw_valid_o && $past(chw_valid_o) |-> chw_addr_o == $past(chw_addr_o)
                             + 1'b1)

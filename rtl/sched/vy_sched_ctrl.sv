@@ -237,10 +237,10 @@ module vy_sched_ctrl
     assign queue_page_ready[i] = queue_valid_q[i] && rdy_valid_i && queue_q[i].page == rdy_i.page;
   end
 
-  `VY_PROVE(a_pages_distinct, queue_page_busy == '0 &&
-                              !(&queue_valid_q && queue_q[0].page == queue_q[1].page))
-  `VY_PROVE(a_ready_page_new, queue_page_ready == '0 &&
-                              !(rdy_valid_i && busy_q && rdy_i.page == cpage_q))
+  `VY_PROVE(a_pages_distinct,
+            queue_page_busy == '0 && !(&queue_valid_q && queue_q[0].page == queue_q[1].page))
+  `VY_PROVE(a_ready_page_new,
+            queue_page_ready == '0 && !(rdy_valid_i && busy_q && rdy_i.page == cpage_q))
   `VY_ASSERT(a_start_idle, start |-> !busy_q)
   `VY_ASSERT(a_iter_limit, busy_q |-> iter_q <= limit_q && iter_q != '0)
   `VY_ASSERT(a_syn_running, syn_valid_i |-> busy_q && !hold_q)

@@ -7,10 +7,10 @@ module vy_pages_harness
   input logic rst_ni,
   input cfg_t cfg_i,
 
-  input logic             s_axis_tvalid_i,
-  input logic [AxisW-1:0] s_axis_tdata_i,
-  input logic             s_axis_tlast_i,
-  input page_hdr_t        s_axis_tuser_i,
+  input logic                  s_axis_tvalid_i,
+  input logic      [AxisW-1:0] s_axis_tdata_i,
+  input logic                  s_axis_tlast_i,
+  input page_hdr_t             s_axis_tuser_i,
 
   input logic [NumProfiles-1:0]              prof_valid_i,
   input logic [NumProfiles-1:0][RowCntW-1:0] rows_i,
@@ -112,9 +112,9 @@ module vy_pages_harness
   logic [NumPages-1:0] converting;
   logic [NumPages-1:0] queued;
   logic [NumPages-1:0] decoding;
-  logic [2:0]          owners_0;
-  logic [2:0]          owners_1;
-  logic [2:0]          held;
+  logic [         2:0] owners_0;
+  logic [         2:0] owners_1;
+  logic [         2:0] held;
 
   always_comb begin
     held = '0;
@@ -147,7 +147,7 @@ module vy_pages_harness
 
   // Pages in the order they became ready, a drop removes its page
   logic [NumPages-1:0] order_q;
-  logic [1:0]          order_cnt_q;
+  logic [         1:0] order_cnt_q;
   logic                start_page;
   logic                drop_any;
   logic                drop_page;
@@ -161,7 +161,7 @@ module vy_pages_harness
       order_cnt_q <= '0;
     end else begin
       logic [NumPages-1:0] order;
-      logic [1:0]          count;
+      logic [         1:0] count;
       order = order_q;
       count = order_cnt_q;
       if (u_ctrl.start) begin

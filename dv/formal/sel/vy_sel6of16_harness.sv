@@ -43,7 +43,7 @@ module vy_sel6of16_harness
   logic [Cands-1:0][W-1:0] val_s2_q;
   logic [Cands-1:0]        valid_s1_q;
   logic [Cands-1:0]        valid_s2_q;
-  logic [1:0]               filled_q = '0;
+  logic [      1:0]        filled_q = '0;
 
   always @(posedge clk_i) begin
     val_s1_q   <= val_i;
@@ -74,7 +74,9 @@ module vy_sel6of16_harness
       ref_sym[k]   = '0;
       ref_val[k]   = '0;
       for (int x = 0; x < Cands; x++) begin
-        if (left[x] && (!ref_found[k] || ahead(val_s2_q[x], gf_t'(x), ref_val[k], ref_sym[k]))) begin
+        if (left[x] && (!ref_found[k] || ahead(
+            val_s2_q[x], gf_t'(x), ref_val[k], ref_sym[k]
+          ))) begin
           ref_found[k] = 1'b1;
           ref_sym[k]   = gf_t'(x);
           ref_val[k]   = val_s2_q[x];

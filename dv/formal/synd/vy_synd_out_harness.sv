@@ -9,25 +9,25 @@ module vy_synd_out_harness
   input logic clk_i,
   input logic rst_ni,
 
-  input logic                                   dec_end_valid_i,
-  input dec_end_t                               dec_end_i,
+  input logic                                  dec_end_valid_i,
+  input dec_end_t                              dec_end_i,
   input gf_t          [PayloadCols-1:0][Z-1:0] copy_i,
   input logic         [     CountW-1:0]        corrected_i,
-  input logic                                   so_valid_i,
-  input status_only_t                           so_i,
-  input logic                                   m_axis_tready_i
+  input logic                                  so_valid_i,
+  input status_only_t                          so_i,
+  input logic                                  m_axis_tready_i
 );
 
   localparam int unsigned PayBeats = PayloadCols * Z / SymsPerBeat;
   localparam int unsigned CountBits = 8;
 
-  logic             obuf_free;
-  logic             so_ready;
-  logic             tvalid;
-  logic [AxisW-1:0] tdata;
-  logic             tlast;
-  logic             tuser;
-  status_t          status;
+  logic                obuf_free;
+  logic                so_ready;
+  logic                tvalid;
+  logic    [AxisW-1:0] tdata;
+  logic                tlast;
+  logic                tuser;
+  status_t             status;
 
   /* verilator lint_off PINCONNECTEMPTY */
   vy_synd_out #(
@@ -60,7 +60,7 @@ module vy_synd_out_harness
   logic decode_outcome;
 
   assign dec_take = dec_end_valid_i && dec_end_i.emit;
-  assign accept   = tvalid && m_axis_tready_i;
+  assign accept = tvalid && m_axis_tready_i;
   assign decode_outcome = status.outcome == OutSuccess || status.outcome == OutFail;
 
   // Environment: reset first. An emitting end decision waits for a free output
