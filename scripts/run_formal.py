@@ -13,7 +13,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[1]
-TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2"]
+TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "boolector"]
 
 
 def option(text, key):
