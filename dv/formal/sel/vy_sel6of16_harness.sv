@@ -28,7 +28,7 @@ module vy_sel6of16_harness
     .val_o  (val)
   );
 
-  // Environment: reset first, the enable is tied high as in both users
+  // Environment: reset first, the enable tied high as in vy_ecn and vy_ingest
   logic started_q = 1'b0;
 
   always @(posedge clk_i) begin
