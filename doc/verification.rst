@@ -117,10 +117,10 @@ proof              what it proves                                size           
                    holds the best valid candidate left after     (``Cands``),       k-induction  finish the counting argument behind the
                    slots 0 to k-1 with its value, ties to the    6-bit values       depth 4      ranks within ten minutes at full size.
                    lower symbol, for any values and mask.                                        With fewer than six valid candidates only
-                   Also ``a_beats_antisymmetric`` and                                            the filled slots are checked. The enable
-                   ``a_slots_ordered``                                                           is tied high, so the hold used by
-                                                                                                 ``vy_vnp_lane`` and its 7-bit values are
-                                                                                                 not covered.
+                   The check is in the harness, because the                                      the filled slots are checked. The enable
+                   selector stages are not reset and                                             is tied high, so the hold used by
+                   ``vy_vnp_lane`` leaves them unloaded for a                                    ``vy_vnp_lane`` and its 7-bit values are
+                   while after reset                                                             not covered.
 ``pages/pages``    ``vy_ingest`` with ``vy_sched_ctrl``: every   full size          prove, PDR   The page data. The strobe-count memory
                    channel page has exactly one owner (free,                                     and the selectors of ``vy_ingest`` are
                    converting, queued or decoding), free plus                                    black boxes. Job state, aborts, timers,

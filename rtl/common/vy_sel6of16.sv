@@ -85,44 +85,6 @@ module vy_sel6of16
     end
   end
 
-  // Checks
-  function automatic logic enough_valid(input logic [Cands-1:0][Cands-1:0] beats);
-    int unsigned count;
-    count = 0;
-    for (int row = 0; row < Cands; row++) begin
-      count += 32'(|beats[row]);
-    end
-    return count >= Nm;
-  endfunction
-
-  function automatic logic antisymmetric(input logic [Cands-1:0][Cands-1:0] beats);
-    logic ok;
-    ok = 1'b1;
-    for (int row = 0; row < Cands; row++) begin
-      for (int col = 0; col < Cands; col++) begin
-        if (beats[row][col] && beats[col][row]) begin
-          ok = 1'b0;
-        end
-      end
-    end
-    return ok;
-  endfunction
-
-  function automatic logic ordered(input gf_t [Nm-1:0] sym, input logic [Nm-1:0][W-1:0] val);
-    logic ok;
-    ok = 1'b1;
-    for (int slot = 1; slot < Nm; slot++) begin
-      if (val[slot] < val[slot-1] || (val[slot] == val[slot-1] && sym[slot] <= sym[slot-1])) begin
-        ok = 1'b0;
-      end
-    end
-    return ok;
-  endfunction
-
   `VY_ASSERT_INIT(a_nm_fits, Nm <= Cands && Cands <= GfSize)
-  // A valid candidate beats every invalid one, and all valid ones but the last beat
-  // another, so at least Nm candidates that beat another mean at least Nm valid ones
-  `VY_PROVE(a_beats_antisymmetric, antisymmetric(beats_q))
-  `VY_PROVE(a_slots_ordered, !enough_valid(beats_q) || ordered(sym_d, val_d))
 
 endmodule
