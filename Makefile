@@ -6,7 +6,7 @@ TOP      := vy_nbldpc
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint elab test test-model test-cnp test-top coverage soak synth pnr mutants accuracy clean
+.PHONY: all lint elab test test-model test-cnp test-top coverage formal soak synth pnr mutants accuracy clean
 
 all: lint elab test
 
@@ -45,6 +45,13 @@ SOAK_CASES := $(basename $(notdir $(wildcard dv/tests/cases/soak/*.json)))
 
 soak:
 	$(PYTHON) dv/tb/run_top.py --build $(BUILD) $(addprefix soak/,$(SOAK_CASES))
+
+# Every dv/formal/*/*.sby, proofs that fail on a listed known issue named here
+FORMAL_KNOWN_FAIL :=
+
+formal:
+	$(PYTHON) scripts/run_formal.py --build $(BUILD)/formal --jobs $(JOBS) \
+	  $(addprefix --known-fail ,$(FORMAL_KNOWN_FAIL))
 
 # Slow-corner libraries of the standard cells and the memory macros
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
