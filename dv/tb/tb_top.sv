@@ -241,13 +241,42 @@ module tb_top;
   //   REQ label tag step [limit]
   //   NOREQ, WAIT cycles, AT label offset, MARK label, PKTS count [limit]
   //   OUT 0|1, IRQ 0|1, AXIDELAY cycles, RESET cycles, JOIN, AFTER cycles action
-  //   CYCLE aw|w|ar|rsp|event label offset, ORDER packet packet..., REQREADY 0|1
+  //   CYCLE aw|w|b|ar|r|rsp|tready|event label offset, ORDER packet packet...,
+  //   REQREADY 0|1
   // CYCLE checks that the last transfer on a port, or a named event, fell in the cycle
-  // of the label plus the offset. ORDER takes indices of expect.txt and checks that
-  // those packets arrived in that order.
+  // of the label plus the offset. The label of CYCLE and AT can also be a port, and
+  // tready stands for the last cycle in which s_axis_tready_o rose. ORDER takes
+  // indices of expect.txt and checks that those packets arrived in that order.
   logic [AxisW-1:0] page_beats[$];
   int background = 0;
   bit script_trace = 0;
+  longint b_cycle = -1;
+  longint r_cycle = -1;
+  longint tready_rise = -1;
+  bit tready_seen = 1'b0;
+
+  // Response handshakes and the last rise of input ready, labelled like the master's
+  // address and data handshakes
+  always @(negedge clk) begin
+    #1ps;
+    if (axil_bvalid && axil_bready) b_cycle = cycle;
+    if (axil_rvalid && axil_rready) r_cycle = cycle;
+    if (s_axis_tready === 1'b1 && !tready_seen) tready_rise = cycle;
+    tready_seen = s_axis_tready === 1'b1;
+  end
+
+  function automatic longint port_cycle(string name);
+    case (name)
+      "aw": return u_axil.aw_cycle;
+      "w": return u_axil.w_cycle;
+      "b": return b_cycle;
+      "ar": return u_axil.ar_cycle;
+      "r": return r_cycle;
+      "rsp": return u_chan.last_rsp_cycle;
+      "tready": return tready_rise;
+      default: return event_cycle(name);
+    endcase
+  endfunction
 
   function automatic int script_int(line_t tokens, int position, int fallback);
     if (tokens.size() <= position) return fallback;
@@ -379,7 +408,7 @@ module tb_top;
       end
       "WAIT": repeat (int'(to_num(tokens[1]))) @(negedge clk);
       "AT": begin
-        longint due = event_cycle(tokens[1]) + longint'(to_num(tokens[2]));
+        longint due = port_cycle(tokens[1]) + longint'(to_num(tokens[2]));
         if (cycle > due) fail($sformatf("%s: cycle %0d already past %0d", where, cycle, due));
         while (cycle < due) @(negedge clk);
       end
@@ -411,15 +440,8 @@ module tb_top;
       "JOIN": while (background > 0) @(negedge clk);
       "CYCLE": begin
         string  what = tokens[1];
-        longint want = event_cycle(tokens[2]) + longint'(to_num(tokens[3]));
-        longint seen;
-        case (what)
-          "aw": seen = u_axil.aw_cycle;
-          "w": seen = u_axil.w_cycle;
-          "ar": seen = u_axil.ar_cycle;
-          "rsp": seen = u_chan.last_rsp_cycle;
-          default: seen = event_cycle(what);
-        endcase
+        longint want = port_cycle(tokens[2]) + longint'(to_num(tokens[3]));
+        longint seen = port_cycle(what);
         if (seen != want)
           fail($sformatf("%s: %s at cycle %0d, expected %0d", where, what, seen, want));
       end
