@@ -874,11 +874,20 @@ def jobs_reset(s):
     s.check_counters()
 
 
-# Same-cycle races. Each aimed transfer is checked with a CYCLE line, so that a change
-# of the schedule cannot turn a race into an ordinary case unnoticed.
+# Same-cycle races. Every aimed event falls in the cycle that the "Event cycles" table of
+# interface.rst gives it, and every aimed transfer is checked with a CYCLE line, so that
+# a change of the schedule cannot turn a race into an ordinary case unnoticed.
 
 # Default channel delay of the AXI4-Lite master
 AXI_DELAY = 3
+
+# A register write executes in the cycle after its acceptance, and an abort mark is set
+# in the cycle after the ABORT write executes
+EXECUTE = 1
+ABORT_MARK = 2
+
+# A read timer expires in the cycle after it has counted READ_TIMEOUT cycles
+EXPIRY = 1
 
 
 def aimed(s, label, offset, ports=("aw", "w")):
@@ -886,16 +895,42 @@ def aimed(s, label, offset, ports=("aw", "w")):
         s.add("CYCLE", port, label, offset)
 
 
-def same_cycle_access(s, name, addr, old, new, mask=0xFFFFFFFF, after=None):
-    s.add("WAIT", 4)
+def delayed(cycles):
+    """Leading fields of a background action started the given cycles after now."""
+    return ("&",) if cycles == 0 else ("&", "AFTER", cycles)
+
+
+def access_pair(s, name, addr, seen, written, read_after, mask=0xFFFFFFFF, wait=4):
+    """A write of one address and a read of it accepted read_after cycles later (before
+    the write when negative). The read must return seen."""
+    if wait:
+        s.add("WAIT", wait)
     s.add("AXIDELAY", 0)
     s.add("MARK", s.label(name))
-    s.write(addr, new, lead=("&",))
-    s.read(addr, old, mask, lead=("&",))
+    write_at, read_at = max(0, -read_after), max(0, read_after)
+    s.write(addr, written, lead=delayed(write_at))
+    s.read(addr, seen, mask, lead=delayed(read_at))
     s.add("JOIN")
-    aimed(s, name, 0, ("aw", "w", "ar"))
+    aimed(s, name, write_at)
+    aimed(s, name, read_at, ("ar",))
     s.add("AXIDELAY", AXI_DELAY)
-    s.read(addr, new if after is None else after, mask)
+
+
+def access_sweep(s, name, addr, values, mask=0xFFFFFFFF):
+    """Read and write of one address in the same cycle, the read one cycle after the
+    write, and the read one cycle before it. Only the second sees the written value."""
+    current = values[0]
+    for n, read_after in enumerate((0, 1, -1)):
+        written = values[n + 1]
+        seen = written if read_after > 0 else current
+        access_pair(s, f"{name}{n}", addr, seen, written, read_after, mask)
+        current = written
+    s.read(addr, current, mask)
+
+
+def commit_done(s, slot):
+    s.write(REG["REG_PROF_COMMIT"](slot), REG["PROF_COMMIT_GO"])
+    s.poll(REG["REG_PROF_STATUS"](slot), PROF_VALID, PROF_VALID | PROF_BUSY)
 
 
 def race_axil(s):
@@ -904,61 +939,26 @@ def race_axil(s):
 
     # A plain register
     timeout = REG["REG_READ_TIMEOUT"]
-    same_cycle_access(s, "timeout", timeout, 0, 1234)
+    access_sweep(s, "timeout", timeout, (0, 1234, 2345, 3456))
     s.write(timeout, 0)
 
     # A profile table entry, in a slot with no committed profile
     entry = REG["REG_PROF_ENTRY"](3, 4, 9)
     old = words[1][9]
-    new = with_entry_field(old, "SHIFT", (entry_field(old, "SHIFT") + 17) % 64)
+    values = [with_entry_field(old, "SHIFT", (entry_field(old, "SHIFT") + 17 * n) % 64)
+              for n in range(4)]
     s.write(entry, old)
-    same_cycle_access(s, "entry", entry, old, new, ENTRY_MASK)
+    access_sweep(s, "entry", entry, values, ENTRY_MASK)
 
     # A W1C write meets a read of the bit it clears
-    s.load_profile(1)
-    s.write(REG["REG_PROF_COMMIT"](1), REG["PROF_COMMIT_GO"])
-    s.poll(REG["REG_PROF_STATUS"](1), PROF_VALID, PROF_VALID | PROF_BUSY)
     done = REG["IRQ_COMMIT_DONE"]
-    same_cycle_access(s, "irq", REG["REG_IRQ_STATUS"], done, done, REG["IRQ_MASK"], after=0)
-    s.live_jobs(0)
-    s.check_counters()
-
-
-def race_profile(s):
-    s.begin(epoch=4)
-    entry, old, new = profile_race_entry(s)
-    live = PROF_VALID | field("PROF_STATUS_LIVE", 1)
-
-    # Creation and write in the same cycle: creation first, so the write gets SLVERR and
-    # the job decodes with the old table
-    w, r = s.good()
-    s.add("WAIT", 4)
-    s.add("AXIDELAY", 0)
-    s.send_read("a0", w, tag=1, step=0, lead=("&",))
-    s.write(entry, new, "SLVERR", lead=("&",))
-    s.add("JOIN")
-    aimed(s, "a0.first", 0)
-    s.add("AXIDELAY", AXI_DELAY)
-    s.read(REG["REG_PROF_STATUS"](0), live, PROF_STATE_LIVE)
-    s.read(entry, old, ENTRY_MASK)
-    s.decoded("a0", r["iterations"], s.expect_decode(1, r))
-    s.packets_seen()
-    s.read(REG["REG_PROF_STATUS"](0), PROF_VALID, PROF_STATE_LIVE)
-
-    # The write one cycle after the creation meets a live job
-    w, r = s.good()
-    s.add("WAIT", 4)
-    s.add("AXIDELAY", 0)
-    s.send_read("b0", w, tag=2, step=0, lead=("&",))
-    s.write(entry, new, "SLVERR", lead=("&", "AFTER", 1))
-    s.add("JOIN")
-    aimed(s, "b0.first", 1)
-    s.add("AXIDELAY", AXI_DELAY)
-    s.decoded("b0", r["iterations"], s.expect_decode(2, r))
-    s.packets_seen()
-    s.read(entry, old, ENTRY_MASK)
-    s.read(REG["REG_PROF_STATUS"](0), PROF_VALID, PROF_STATE_LIVE)
-    s.add("NOREQ")
+    irq = REG["REG_IRQ_STATUS"]
+    s.load_profile(1)
+    for n, read_after in enumerate((0, 1, -1)):
+        commit_done(s, 1)
+        seen = 0 if read_after > 0 else done
+        access_pair(s, f"irq{n}", irq, seen, done, read_after, REG["IRQ_MASK"])
+        s.read(irq, 0, done)
     s.live_jobs(0)
     s.check_counters()
 
@@ -970,21 +970,49 @@ def profile_race_entry(s):
     return REG["REG_PROF_ENTRY"](0, 2, 5), old, new
 
 
+def profile_write_race(s, name, tag, word, write_after, resp=None):
+    """A step-0 page naming profile 0 and a write to one of its entries accepted
+    write_after cycles after the job creation (before it when negative)."""
+    entry, _, new = profile_race_entry(s)
+    s.add("WAIT", 4)
+    s.add("AXIDELAY", 0)
+    s.add("MARK", s.label(name))
+    read = s.send_read(f"{name}0", word, tag=tag, step=0, lead=delayed(max(0, -write_after)))
+    s.write(entry, new, resp, lead=delayed(max(0, write_after)))
+    s.add("JOIN")
+    aimed(s, f"{read}.first", write_after)
+    s.add("AXIDELAY", AXI_DELAY)
+    return read
+
+
+def race_profile(s):
+    """A write executed in the cycle of a job creation naming its profile gets SLVERR
+    and the job decodes with the old table, and so does one accepted in that cycle."""
+    s.begin(epoch=4)
+    entry, old, _ = profile_race_entry(s)
+    live = PROF_VALID | field("PROF_STATUS_LIVE", 1)
+    for n, write_after in enumerate((-EXECUTE, 0)):
+        name = "ab"[n]
+        w, r = s.good()
+        read = profile_write_race(s, name, tag=1 + n, word=w, write_after=write_after,
+                                  resp="SLVERR")
+        s.read(REG["REG_PROF_STATUS"](0), live, PROF_STATE_LIVE)
+        s.read(entry, old, ENTRY_MASK)
+        s.decoded(read, r["iterations"], s.expect_decode(1 + n, r))
+        s.packets_seen()
+        s.read(REG["REG_PROF_STATUS"](0), PROF_VALID, PROF_STATE_LIVE)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
 def race_profile_before(s):
-    """A write accepted one cycle before a job creation naming the profile comes first:
+    """A write executed one cycle before a job creation naming the profile comes first:
     it clears the valid bit, so the page is refused with BAD_PROFILE."""
     s.begin(epoch=4)
     entry, old, new = profile_race_entry(s)
     w, _ = s.good()
-    s.add("WAIT", 4)
-    s.add("AXIDELAY", 0)
-    s.add("MARK", s.label("write"))
-    s.write(entry, new, lead=("&",))
-    s.send_read("a0", w, tag=3, step=0, lead=("&", "AFTER", 1))
-    s.add("JOIN")
-    aimed(s, "write", 0)
-    s.add("CYCLE", "a0.first", "write", 1)
-    s.add("AXIDELAY", AXI_DELAY)
+    profile_write_race(s, "a", tag=3, word=w, write_after=-EXECUTE - 1)
     s.expect(3, BAD_PROFILE, step=0, profile=0)
     s.packets_seen(limit=400)
     s.read(REG["REG_PROF_STATUS"](0), 0, PROF_STATE_LIVE)
@@ -1002,32 +1030,50 @@ def race_profile_before(s):
     s.check_counters()
 
 
-def abort_at_end(s, name, tag, word, last_step, iterations):
-    """Step-0 read of an idle block, aborted in the cycle of its end decision."""
-    read = s.send_read(f"{name}0", word, tag=tag, step=0, last_step=last_step)
-    due = s.decode_end(iterations)
+def abort_aimed(s, read, mark_at, tag):
+    """ABORT of a tag whose mark is set mark_at cycles after the last beat of read."""
+    accepted = mark_at - ABORT_MARK
     s.add("AXIDELAY", 0)
-    s.add("AT", read, due)
+    s.add("AT", read, accepted)
     s.write(REG["REG_ABORT"], field("ABORT_TAG", tag))
-    aimed(s, read, due)
+    aimed(s, read, accepted)
     s.add("AXIDELAY", AXI_DELAY)
+
+
+def abort_at_iteration(s, name, tag, word, last_step, iteration, offset=0):
+    """Step-0 read of an idle block, with the abort mark set offset cycles after the
+    syndrome result of the given iteration is taken (Y_i)."""
+    read = s.send_read(f"{name}0", word, tag=tag, step=0, last_step=last_step)
+    abort_aimed(s, read, s.decode_end(iteration) + offset, tag)
     return read
 
 
 def race_abort_finish(s):
     s.begin(epoch=6, iter_max=[10, 10, 10])
 
-    # A success in the cycle of the abort finishes the job with its full packet
+    # A success at the Y of the abort mark finishes the job with its full packet
     w, r = s.good()
-    read = abort_at_end(s, "a", tag=1, word=w, last_step=1, iterations=r["iterations"])
+    read = abort_at_iteration(s, "a", tag=1, word=w, last_step=1, iteration=r["iterations"])
     s.decoded(read, r["iterations"], s.expect_decode(1, r))
     s.packets_seen()
 
     # So does a failure at the job's last allowed step
     s.set_iter_max([2, 10, 10])
     w = s.bad(2)
-    read = abort_at_end(s, "b", tag=2, word=w, last_step=0, iterations=2)
+    read = abort_at_iteration(s, "b", tag=2, word=w, last_step=0, iteration=2)
     s.decoded(read, 2, s.expect_decode(2, s.decode(w, 0)))
+    s.packets_seen()
+
+    # A mark at Y_1 of that decode stops it there, status only. One cycle later the
+    # decode runs on to its own end at Y_2.
+    w = s.bad(2)
+    read = abort_at_iteration(s, "c", tag=3, word=w, last_step=0, iteration=1)
+    s.decoded(read, 1)
+    s.expect(3, ABORTED, step=0)
+    s.packets_seen(limit=2000)
+    w = s.bad(2)
+    read = abort_at_iteration(s, "d", tag=5, word=w, last_step=0, iteration=1, offset=1)
+    s.decoded(read, 2, s.expect_decode(5, s.decode(w, 0)))
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -1035,16 +1081,41 @@ def race_abort_finish(s):
 
 
 def race_abort_request(s):
-    """A failure that would request step 1 keeps the abort mark of the same cycle and
-    ends ABORTED without a request."""
+    """A failure that would request step 1 keeps an abort mark set at its Y or before,
+    and ends ABORTED at step 0 without a request. A mark one cycle after Y finds the
+    job waiting for its read and cancels the queued request."""
     s.begin(epoch=6, iter_max=[2, 10, 10])
+    for name, tag, offset in (("a", 4, 0), ("b", 5, -1)):
+        w = s.bad(2)
+        read = abort_at_iteration(s, name, tag=tag, word=w, last_step=1, iteration=2,
+                                  offset=offset)
+        s.decoded(read, 2)
+        s.expect(tag, ABORTED, step=0)
+        s.packets_seen(limit=2000)
+        s.add("WAIT", 200)
+        s.add("NOREQ")
+        s.live_jobs(0)
+
+    # The request of tag 9 is presented and held, so the one of tag 6 stays queued
+    # behind it until the abort cancels it
+    s.add("REQREADY", 0)
     w = s.bad(2)
-    read = abort_at_end(s, "a", tag=4, word=w, last_step=1, iterations=2)
+    s.send_read("q0", w, tag=9, step=0, last_step=1)
+    s.decoded("q0", 2)
+    s.add("AT", "q0", s.decode_end(2) + 50)
+    w = s.bad(2)
+    read = abort_at_iteration(s, "c", tag=6, word=w, last_step=1, iteration=2, offset=1)
     s.decoded(read, 2)
-    s.expect(4, ABORTED, step=0)
+    s.expect(6, ABORTED, step=1)
     s.packets_seen(limit=2000)
+    s.add("REQREADY", 1)
+    s.request(9, 1)
     s.add("WAIT", 200)
     s.add("NOREQ")
+    s.write(REG["REG_ABORT"], field("ABORT_TAG", 9))
+    s.expect(9, ABORTED, step=1)
+    s.packets_seen(limit=400)
+    s.response(9)
     s.live_jobs(0)
     s.check_counters()
 
@@ -1078,10 +1149,10 @@ def race_output(s):
     s.live_jobs(0)
     s.timeline_reset()
 
-    # Output ready held high. A waiting job is aborted around the end decision of a
-    # decode. From the end decision on, the decode packet is pending and goes first,
-    # and at every offset the status-only packet never delays it (the timeline checks
-    # the decode packet's first beat).
+    # Output ready held high. A waiting job gets its abort mark from 3 cycles before to
+    # 1 cycle after a decode's end decision. From the end decision on, the decode packet
+    # is pending and goes first, and at every offset the status-only packet never delays
+    # it (the timeline checks the decode packet's first beat).
     for name, offset in (("a", -3), ("b", -2), ("c", -1), ("d", 0), ("e", 1)):
         waiting = len(s.packets) + 1
         decoding = waiting + 10
@@ -1093,12 +1164,7 @@ def race_output(s):
         read = s.send_read(f"{name}1", w, tag=decoding, step=0)
         decode_packet = s.expect_decode(decoding, r)
         s.decoded(read, r["iterations"], decode_packet)
-        due = s.decode_end(r["iterations"]) + offset
-        s.add("AXIDELAY", 0)
-        s.add("AT", read, due)
-        s.write(REG["REG_ABORT"], field("ABORT_TAG", waiting))
-        aimed(s, read, due)
-        s.add("AXIDELAY", AXI_DELAY)
+        abort_aimed(s, read, s.decode_end(r["iterations"]) + offset, waiting)
         status_packet = s.expect(waiting, ABORTED, step=1)
         s.packets_seen()
         if offset >= 0:
@@ -1111,13 +1177,12 @@ def race_output(s):
 
 def timer_race(s, name, tag, error, limit, late=0):
     """A failed step-0 decode requests step 1, which is never served, and the request's
-    response arrives in the cycle of the read timer's expiry plus late. The timer is
-    taken to expire READ_TIMEOUT cycles after the end decision that queued the request."""
+    response arrives late cycles after the read timer's expiry at Y + READ_TIMEOUT + 1."""
     w = s.bad(1)
     read = s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
     s.decoded(read, 1)
     s.request(tag, 1)
-    expiry = s.decode_end(1) + limit + late
+    expiry = s.decode_end(1) + limit + EXPIRY + late
     s.add("AT", read, expiry)
     s.response(tag, error=error, name=f"{name}.rsp")
     s.add("CYCLE", "rsp", read, expiry)
@@ -1174,12 +1239,76 @@ def race_timer_late(s):
     s.live_jobs(0)
 
 
+def timer_pair(s, name, older, younger, limit, error_next):
+    """Two jobs fail at step 0 one decode apart and their step-1 reads are never served.
+    The input is disabled from before the first end decision until after the second,
+    which freezes both read timers, so both reach READ_TIMEOUT in the same cycle X,
+    limit cycles after input ready rises again. With error_next, an error response for
+    the older job's read arrives in X + 1. The older job has the higher tag."""
+    t = s.timing
+    first, second = s.bad(1), s.bad(1)
+    read = s.send_read(f"{name}0", first, tag=older, step=0, last_step=1)
+    s.send_read(f"{name}1", second, tag=younger, step=0, last_step=1)
+    s.decoded(read, 1)
+    s.decoded(f"{name}1", 1)
+    first_end = s.decode_end(1)
+    second_end = first_end + t.t_head + t.t_iter + t.t_tail - 1
+    s.write(REG["REG_READ_TIMEOUT"], limit)
+    s.add("AT", read, first_end - 100)
+    s.write(REG["REG_CTRL"], ctrl(s.epoch))
+    s.add("AT", read, second_end + 100)
+    s.write(REG["REG_CTRL"], ctrl(s.epoch, enable=1))
+    s.add("WAIT", 20)
+    s.request(older, 1)
+    s.request(younger, 1)
+    # Counting resumes in the first cycle with input ready high, so X is that cycle
+    # plus READ_TIMEOUT
+    if error_next:
+        s.add("AT", "tready", limit + 1)
+        s.response(older, error=1, name=f"{name}.rsp")
+        s.add("CYCLE", "rsp", "tready", limit + 1)
+
+
+def race_timer_together(s):
+    """Read timers of tags 2 and 9 reach their limit in the same cycle X, and an error
+    response for tag 9 arrives in X + 1. Tag 2 expires in X, and tag 9 cannot expire in
+    X + 1 because of the error response, which ends it READ_ERROR."""
+    s.begin(epoch=12, iter_max=[1, 1, 10])
+    timer_pair(s, "a", older=9, younger=2, limit=300, error_next=True)
+    low = s.expect(2, TIMEOUT, step=1)
+    high = s.expect(9, READ_ERROR, step=1)
+    s.counters["timeout"] += 1
+    s.packets_seen(limit=400)
+    s.write(REG["REG_READ_TIMEOUT"], 0)
+    s.add("ORDER", low, high)
+    s.response(2)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
 def race_counter(s):
-    """Two jobs whose WAIT_LIMIT expires in the same cycle: one waits for a step-1 read
-    queued at an end decision, the other is created in that cycle by a step-0 page that
-    never ends. The page also starts a cycle either side and two cycles after, and
-    CNT_TIMEOUT must count both jobs every time. A reset clears the unfinished page."""
+    """Timer expiries of two jobs fall together, and CNT_TIMEOUT counts both. First two
+    read timers reach their limit in the same cycle and expire in consecutive cycles,
+    lowest tag first. Then WAIT_LIMIT ends a job waiting for a step-1 read queued at an
+    end decision Y and a job created by a step-0 page that never ends. The interval of a
+    step-0 job has no start cycle in the event table, so the page starts from one cycle
+    before Y to two cycles after it, and both jobs must be counted every time. A reset
+    clears the unfinished page."""
     s.begin(epoch=13, iter_max=[1, 1, 10])
+    timer_pair(s, "p", older=7, younger=4, limit=300, error_next=False)
+    low = s.expect(4, TIMEOUT, step=1)
+    high = s.expect(7, TIMEOUT, step=1)
+    s.counters["timeout"] += 2
+    s.packets_seen(limit=400)
+    s.write(REG["REG_READ_TIMEOUT"], 0)
+    s.add("ORDER", low, high)
+    s.read(REG_CNT["timeout"], s.counters["timeout"])
+    s.response(4)
+    s.response(7)
+    s.live_jobs(0)
+    s.timeline_reset()
+
     limit = 500
     for n, offset in enumerate((0, -1, 1, 2)):
         name = "abcd"[n]
@@ -1216,28 +1345,58 @@ def race_counter(s):
 
 def race_commit_read(s):
     """A read of a table entry waits while another profile commits, and a write to the
-    same entry follows it at once. The read must return the old value."""
+    same entry is accepted in the same cycle or one cycle later. The write is held until
+    the read executes, and the read returns the old value. A read accepted one cycle
+    after the write returns the written value."""
     s.begin(epoch=9)
     _, _, words = s.profile.register_words()
     s.load_profile(1)
     entry = REG["REG_PROF_ENTRY"](2, 3, 7)
     old = words[3][7]
-    new = with_entry_field(old, "SHIFT", (entry_field(old, "SHIFT") + 1) % 64)
+    values = [with_entry_field(old, "SHIFT", (entry_field(old, "SHIFT") + n) % 64)
+              for n in range(4)]
     s.write(entry, old)
-    s.add("AXIDELAY", 0)
-    s.write(REG["REG_PROF_COMMIT"](1), REG["PROF_COMMIT_GO"])
-    s.add("MARK", s.label("read"))
-    s.read(entry, old, ENTRY_MASK, lead=("&",))
-    s.write(entry, new, lead=("&", "AFTER", 1))
-    s.add("JOIN")
-    s.add("CYCLE", "ar", "read", 0)
-    aimed(s, "read", 1)
-    s.read(REG["REG_PROF_STATUS"](1), PROF_BUSY, PROF_BUSY)
-    s.add("AXIDELAY", AXI_DELAY)
-    s.poll(REG["REG_PROF_STATUS"](1), PROF_VALID, PROF_VALID | PROF_BUSY)
-    s.read(entry, new, ENTRY_MASK)
+    current = old
+    for n, read_after in enumerate((0, -1, 1)):
+        written = values[n + 1]
+        seen = written if read_after > 0 else current
+        s.add("AXIDELAY", 0)
+        s.write(REG["REG_PROF_COMMIT"](1), REG["PROF_COMMIT_GO"])
+        access_pair(s, f"read{n}", entry, seen, written, read_after, ENTRY_MASK, wait=0)
+        if read_after == 0:
+            s.add("CYCLE", "r", "b", 1)
+        s.read(REG["REG_PROF_STATUS"](1), PROF_BUSY, PROF_BUSY)
+        s.poll(REG["REG_PROF_STATUS"](1), PROF_VALID, PROF_VALID | PROF_BUSY)
+        s.read(entry, written, ENTRY_MASK)
+        current = written
     s.read(REG["REG_IRQ_STATUS"], REG["IRQ_COMMIT_DONE"], IRQ_COMMIT)
     s.live_jobs(0)
+
+
+def jobs_request_age(s):
+    """With the request port held, tag 3 fails at step 0 and then tag 1. When the port
+    is ready again the request of tag 3 leaves first, in age order."""
+    s.begin(epoch=11, iter_max=[1, 1, 10])
+    tags = (3, 1)
+    s.add("REQREADY", 0)
+    for tag in tags:
+        w = s.bad(1)
+        s.send_read(f"q{tag}", w, tag=tag, step=0, last_step=1)
+        s.decoded(f"q{tag}", 1)
+    s.add("AT", f"q{tags[0]}", 2 * s.decode_end(1))
+    s.add("MARK", s.label("release"))
+    s.add("REQREADY", 1)
+    for tag in tags:
+        s.request(tag, 1, name=f"r{tag}")
+    s.add("CYCLE", f"r{tags[0]}", "release", 0)
+    for tag in tags:
+        s.write(REG["REG_ABORT"], field("ABORT_TAG", tag))
+        s.expect(tag, ABORTED, step=1)
+        s.packets_seen(limit=300)
+        s.response(tag)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
 
 
 def jobs_request_order(s):
@@ -1285,7 +1444,8 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      jobs_profile, jobs_reset, jobs_request_order, race_axil,
                                      race_profile, race_profile_before, race_abort_finish,
                                      race_abort_request, race_output, race_timer,
-                                     race_timer_late, race_counter, race_commit_read)}
+                                     race_timer_late, race_timer_together, race_counter,
+                                     race_commit_read, jobs_request_age)}
 
 
 def main():
