@@ -52,6 +52,9 @@ def with_entry_field(word, name, value):
     return (word & ~REG[f"PROF_ENTRY_{name}_MASK"]) | field(f"PROF_ENTRY_{name}", value)
 
 
+# Port names that CYCLE and AT take in place of a label
+PORTS = ("aw", "w", "b", "ar", "r", "rsp", "tready")
+
 SUCCESS, FAIL, ABORTED, TIMEOUT, READ_ERROR, INPUT_ERROR, BAD_PROFILE = range(7)
 BEATS = 72
 
@@ -174,6 +177,8 @@ class Script:
     def label(self, name):
         if name in self.labels:
             raise ValueError(f"{self.name}: label {name} used twice")
+        if name in PORTS:
+            raise ValueError(f"{self.name}: label {name} names a port")
         self.labels.add(name)
         return name
 
@@ -977,10 +982,12 @@ def profile_write_race(s, name, tag, word, write_after, resp=None):
     s.add("WAIT", 4)
     s.add("AXIDELAY", 0)
     s.add("MARK", s.label(name))
-    read = s.send_read(f"{name}0", word, tag=tag, step=0, lead=delayed(max(0, -write_after)))
-    s.write(entry, new, resp, lead=delayed(max(0, write_after)))
+    page_at, write_at = max(0, -write_after), max(0, write_after)
+    read = s.send_read(f"{name}0", word, tag=tag, step=0, lead=delayed(page_at))
+    s.write(entry, new, resp, lead=delayed(write_at))
     s.add("JOIN")
-    aimed(s, f"{read}.first", write_after)
+    aimed(s, name, write_at)
+    s.add("CYCLE", f"{read}.first", name, page_at)
     s.add("AXIDELAY", AXI_DELAY)
     return read
 
@@ -992,7 +999,7 @@ def race_profile(s):
     entry, old, _ = profile_race_entry(s)
     live = PROF_VALID | field("PROF_STATUS_LIVE", 1)
     for n, write_after in enumerate((-EXECUTE, 0)):
-        name = "ab"[n]
+        name = f"p{n}"
         w, r = s.good()
         read = profile_write_race(s, name, tag=1 + n, word=w, write_after=write_after,
                                   resp="SLVERR")
@@ -1012,7 +1019,7 @@ def race_profile_before(s):
     s.begin(epoch=4)
     entry, old, new = profile_race_entry(s)
     w, _ = s.good()
-    profile_write_race(s, "a", tag=3, word=w, write_after=-EXECUTE - 1)
+    profile_write_race(s, "p0", tag=3, word=w, write_after=-EXECUTE - 1)
     s.expect(3, BAD_PROFILE, step=0, profile=0)
     s.packets_seen(limit=400)
     s.read(REG["REG_PROF_STATUS"](0), 0, PROF_STATE_LIVE)
@@ -1063,18 +1070,27 @@ def race_abort_finish(s):
     read = abort_at_iteration(s, "b", tag=2, word=w, last_step=0, iteration=2)
     s.decoded(read, 2, s.expect_decode(2, s.decode(w, 0)))
     s.packets_seen()
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
 
-    # A mark at Y_1 of that decode stops it there, status only. One cycle later the
-    # decode runs on to its own end at Y_2.
-    w = s.bad(2)
-    read = abort_at_iteration(s, "c", tag=3, word=w, last_step=0, iteration=1)
-    s.decoded(read, 1)
-    s.expect(3, ABORTED, step=0)
-    s.packets_seen(limit=2000)
-    w = s.bad(2)
-    read = abort_at_iteration(s, "d", tag=5, word=w, last_step=0, iteration=1, offset=1)
-    s.decoded(read, 2, s.expect_decode(5, s.decode(w, 0)))
-    s.packets_seen()
+
+def race_abort_iteration(s):
+    """An abort mark set at Y_1 of a decode that may run two iterations, or one cycle
+    before it, stops the decode there, and the job ends ABORTED with a status-only
+    packet. One cycle later the decode runs on to its own end at Y_2 and fails with its
+    full packet."""
+    s.begin(epoch=6, iter_max=[2, 10, 10])
+    for name, tag, offset in (("c", 3, -1), ("d", 4, 0), ("e", 5, 1)):
+        w = s.bad(2)
+        read = abort_at_iteration(s, name, tag=tag, word=w, last_step=0, iteration=1,
+                                  offset=offset)
+        if offset <= 0:
+            s.decoded(read, 1)
+            s.expect(tag, ABORTED, step=0)
+        else:
+            s.decoded(read, 2, s.expect_decode(tag, s.decode(w, 0)))
+        s.packets_seen(limit=2000)
     s.add("NOREQ")
     s.live_jobs(0)
     s.check_counters()
@@ -1441,11 +1457,12 @@ def jobs_request_order(s):
 
 
 SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs_timer, jobs_input,
-                                     jobs_profile, jobs_reset, jobs_request_order, race_axil,
-                                     race_profile, race_profile_before, race_abort_finish,
-                                     race_abort_request, race_output, race_timer,
-                                     race_timer_late, race_timer_together, race_counter,
-                                     race_commit_read, jobs_request_age)}
+                                     jobs_profile, jobs_reset, jobs_request_order,
+                                     jobs_request_age, race_axil, race_profile,
+                                     race_profile_before, race_abort_finish,
+                                     race_abort_iteration, race_abort_request, race_output,
+                                     race_timer, race_timer_late, race_timer_together,
+                                     race_counter, race_commit_read)}
 
 
 def main():
