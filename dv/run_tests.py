@@ -10,8 +10,7 @@ COUNT = re.compile(r"(\d+) passed(?:, (\d+) failed)?")
 PYTEST = re.compile(r"(?:(\d+) failed, )?(\d+) passed")
 
 # Top-level cases that fail on the current RTL, listed in doc/verification.rst
-KNOWN_FAIL = ("race_commit_read", "jobs_request_order", "race_abort_request",
-              "race_profile_before", "race_timer_late")
+KNOWN_FAIL = ("race_abort_iteration",)
 
 
 def run(name, cmd, timeout):
