@@ -32,6 +32,7 @@ module vy_rrc
   input  logic                wait_release_i,
   input  logic     [TagW-1:0] wait_release_tag_i,
   output logic     [Tags-1:0] abort_mark_o,
+  output logic     [Tags-1:0] abort_now_o,
 
   input logic            abort_valid_i,
   input logic            abort_all_i,
@@ -514,6 +515,13 @@ module vy_rrc
   assign job_step_o     = step_q;
   assign job_abort_o    = mark_q;
   assign abort_mark_o   = mark_q;
+
+  // Marks as the end decision sees them, with an abort that arrives in its cycle
+  always_comb begin
+    for (int t = 0; t < Tags; t++) begin
+      abort_now_o[t] = mark_q[t] || (abort_valid_i && (abort_all_i || (abort_tag_i == TagW'(t))));
+    end
+  end
   assign live_jobs_o    = live_q;
   assign rd_req_valid_o = req_valid_q;
   assign rd_req_o       = req_q;

@@ -35,6 +35,7 @@ module vy_sched
   output logic                   wait_release_o,
   output logic     [   TagW-1:0] wait_release_tag_o,
   input  logic     [NumTags-1:0] abort_mark_i,
+  input  logic     [NumTags-1:0] abort_now_i,
 
   output logic      iss_valid_o,
   output edge_t     iss_o,
@@ -194,6 +195,7 @@ module vy_sched
     .wait_release_o     (wait_release_o),
     .wait_release_tag_o (wait_release_tag_o),
     .abort_mark_i       (abort_mark_i),
+    .abort_now_i        (abort_now_i),
     .syn_valid_i        (syn_valid_i),
     .syn_zero_i         (syn_zero_i),
     .obuf_free_i        (obuf_free_i),

@@ -25,6 +25,7 @@ module vy_sched_ctrl
   output logic                   wait_release_o,
   output logic     [   TagW-1:0] wait_release_tag_o,
   input  logic     [NumTags-1:0] abort_mark_i,
+  input  logic     [NumTags-1:0] abort_now_i,
 
   input  logic syn_valid_i,
   input  logic syn_zero_i,
@@ -148,7 +149,7 @@ module vy_sched_ctrl
   assign at_limit  = iter_q == limit_q;
   assign success   = syn_q && syn_zero_q;
   assign fail_emit = syn_q && !syn_zero_q && at_limit && last_step_q;
-  assign aborted   = syn_q && !syn_zero_q && !fail_emit && abort_mark_i[tag_q];
+  assign aborted   = syn_q && !syn_zero_q && !fail_emit && abort_now_i[tag_q];
   assign end_now   = success || fail_emit || aborted || (syn_q && at_limit);
   assign emit_now  = success || fail_emit;
   assign proceed   = syn_q && !end_now;

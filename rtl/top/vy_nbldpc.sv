@@ -80,6 +80,7 @@ module vy_nbldpc
   logic       [NumTags-1:0][StepW-1:0] job_step;
   logic       [NumTags-1:0]            job_abort;
   logic       [NumTags-1:0]            abort_mark;
+  logic       [NumTags-1:0]            abort_now;
   logic                                abort_valid;
   logic                                abort_all;
   logic       [TagW-1:0]               abort_tag;
@@ -237,6 +238,7 @@ module vy_nbldpc
     .wait_release_i    (wait_release),
     .wait_release_tag_i(wait_release_tag),
     .abort_mark_o      (abort_mark),
+    .abort_now_o       (abort_now),
     .abort_valid_i     (abort_valid),
     .abort_all_i       (abort_all),
     .abort_tag_i       (abort_tag),
@@ -293,6 +295,7 @@ module vy_nbldpc
     .wait_release_o     (wait_release),
     .wait_release_tag_o (wait_release_tag),
     .abort_mark_i       (abort_mark),
+    .abort_now_i        (abort_now),
     .iss_valid_o        (iss_valid),
     .iss_o              (iss),
     .ret_valid_o        (ret_valid),

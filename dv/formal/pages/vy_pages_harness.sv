@@ -84,6 +84,7 @@ module vy_pages_harness
     .wait_release_o     (),
     .wait_release_tag_o (),
     .abort_mark_i       (abort_mark_i),
+    .abort_now_i        (abort_mark_i),
     .syn_valid_i        (syn_valid_i),
     .syn_zero_i         (syn_zero_i),
     .obuf_free_i        (obuf_free_i),
