@@ -17,7 +17,7 @@ TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "boolector"]
 
 
 def option(text, key):
-    found = re.search(rf"^\s*{key}\s+(\S+)", text, re.M)
+    found = re.search(rf"^\s*(?:\w+:\s*)?{key}\s+(\S+)", text, re.M)
     return found.group(1) if found else "-"
 
 
@@ -27,13 +27,17 @@ def prove(sby, build, timeout):
     workdir = build / sby.parent.name / sby.stem
     workdir.parent.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
-    proc = subprocess.Popen(["sby", "-f", "-d", str(workdir), str(sby)], cwd=sby.parent,
+    tasks = re.search(r"^\[tasks\]\n(.*?)(?:^\[|\Z)", text, re.M | re.S)
+    count = len(tasks.group(1).split()) if tasks else 1
+    proc = subprocess.Popen(["sby", "-f", "--prefix", str(workdir), str(sby)], cwd=sby.parent,
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             start_new_session=True)
     try:
         out, _ = proc.communicate(timeout=timeout)
         status = re.findall(r"DONE \((PASS|FAIL|UNKNOWN|ERROR|TIMEOUT)", out)
-        result = status[-1] if status else "ERROR"
+        # Every task must end, and every one must pass
+        worst = [kind for kind in ("FAIL", "ERROR", "TIMEOUT", "UNKNOWN") if kind in status]
+        result = worst[0] if worst else "PASS" if len(status) == count else "ERROR"
         if result == "PASS" and proc.returncode != 0:
             result = "ERROR"
     except subprocess.TimeoutExpired:

@@ -1,8 +1,7 @@
 # vy_regs: AXI4-Lite response order, read ordering against a shadow register, handshakes
 # and counters. The prove task leaves the commit engine unconstrained, the progress
 # task limits its runs on the table port to three cycles and adds the response bounds.
-# Both tasks are full proofs by k-induction at depth 8. Paths are relative to the
-# repository root.
+# Both tasks are full proofs by k-induction at depth 8.
 [tasks]
 prove
 progress
@@ -20,5 +19,5 @@ progress: read_slang -DFORMAL --top vy_regs_fv -G BusyMax=3 -F rtl/vy_nbldpc.f v
 prep -top vy_regs_fv
 
 [files]
-rtl
-dv/formal/regs/vy_regs_fv.sv
+rtl ../../../rtl
+vy_regs_fv.sv

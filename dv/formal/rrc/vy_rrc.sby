@@ -1,5 +1,4 @@
 # Job queue of vy_rrc at four tags: a full proof by k-induction and a cover run.
-# Paths are relative to the repository root, where sby is started.
 [tasks]
 prove
 cover
@@ -19,8 +18,8 @@ read_slang -DFORMAL -U SYNTHESIS -I . vy_pkg.sv vy_rrc_fifo.sv vy_rrc.sv vy_rrc_
 prep -top vy_rrc_formal
 
 [files]
-rtl/pkg/vy_pkg.sv
-rtl/common/vy_assert.svh
-rtl/rrc/vy_rrc_fifo.sv
-rtl/rrc/vy_rrc.sv
-dv/formal/rrc/vy_rrc_formal.sv
+../../../rtl/pkg/vy_pkg.sv
+../../../rtl/common/vy_assert.svh
+../../../rtl/rrc/vy_rrc_fifo.sv
+../../../rtl/rrc/vy_rrc.sv
+vy_rrc_formal.sv

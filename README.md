@@ -40,8 +40,8 @@ latency follows a closed formula.
   tables, and double-buffered channel pages.
 - Early termination on a zero syndrome, a corrected-symbol count and a status word
   per job, on a 128-bit AXI4-Stream.
-- 32-entry job queue with read requests for soft steps, abort, read timers and an
-  epoch against stale reads after reset.
+- 32-entry job queue with read requests for soft steps in age order, abort, read
+  timers and an epoch against stale reads after reset.
 - AXI4-Lite registers with a C header in `include/vy_regs.h`.
 
 The documents in `doc/` specify the block: `interface.rst` (ports, formats,
@@ -53,21 +53,30 @@ registers), `specification.rst` (arithmetic and schedule), `microarchitecture.rs
 The test command is
 
 ```
-make lint elab test
+make lint elab test coverage formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the design, `make elab` elaborates it
-in Yosys and fails on any latch, loop, undriven or multiply driven net, and `make
-test` runs the model's own tests, the check-node testbench and the top-level
-testbench against the Python model. `.ci/run` installs the Python packages (galois,
-pytest) and runs the same command. Verilator 5.052, slang, Yosys 0.69 and Python 3.11
-with NumPy are expected on the path.
+`make lint` runs Verilator `-Wall` and slang on the design, and `make elab`
+elaborates it in Yosys and fails on any latch, loop, undriven or multiply driven net.
+`make test` runs the model's own tests, the check-node testbench and the top-level
+testbench against the Python model, with the suites and the top-level cases in
+parallel on one shared Verilator build. `make coverage` reruns both testbenches on a
+coverage build and reports line and branch coverage per unit and the test plan's
+cover points. `make formal` runs every SymbiYosys proof in `dv/formal`, and `make
+mutants` applies each of the 30 deliberate test mutants of `dv/mutants` to a copy of
+the tree and runs the test named for it. `.ci/run` installs the Python packages
+(galois, pytest) and ccache and runs the test command. Verilator 5.052, slang, Yosys
+0.69, SymbiYosys and Python 3.11 with NumPy are expected on the path.
 
-Three more targets run outside CI. `make synth` synthesizes one module (`SYNTH_TOP`,
-the whole design by default) with the OpenROAD flow's Yosys step on ASAP7, with the
-RAM wrappers mapped to the platform's register-file and RAM macros, and times the
-netlist at 425 MHz at the slow corner. `make mutants` runs the table of deliberate test
-mutants in `dv/mutants`, and `make accuracy` runs the accuracy study.
+More targets run outside CI. `make synth` synthesizes the whole design (or one module
+named by `SYNTH_TOP`) with the OpenROAD flow's Yosys step on ASAP7, with the RAM
+wrappers mapped to the platform's register-file and RAM macros. The whole design is
+synthesized as three parts in parallel, `vy_cnp_lane` and `vy_vnp_lane` once each and
+the top with the lanes as black boxes, and the linked netlist is timed at 425 MHz at
+the slow corner. `make pnr` runs the stock OpenROAD flow to a routed layout for each
+unit in `PNR_UNITS` from the one `syn/config.mk` and `syn/constraint.sdc`, and checks
+routing, router DRC and setup and hold slack at the WC and BC corners. `make soak`
+runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy study.
 
 ## Measured results
 
