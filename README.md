@@ -88,30 +88,59 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 | back-to-back throughput, default profile at 10 iterations | at least 0.9 Gb/s | 1.17 Gb/s (2,983 cycles per codeword) | `make test` |
 | idle latency, default profile | formula | 264 + 288 I cycles | `make test` |
 | packets bit-exact against the model | all | all packets of every case | `make test` |
-| SNR gap of fixed point against floating-point EMS at FER 1e-2, step 2 | at most 0.2 dB | -0.05 dB (9.96 against 10.02 dB, each within about 0.1 dB) | `make accuracy` |
-| cells of one ECN | about 10,000 | 14,567 cells, +1,267 ps setup slack at 425 MHz, slow corner | `make synth SYNTH_TOP=vy_ecn` |
+| SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2 | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
+| line and branch coverage of the RTL | 90 % each | COVERAGE_FIGURES | `make coverage` |
+| test-plan cover points hit | all | COVER_POINTS | `make coverage` |
+| formal proofs | pass | 5 of 5 pass (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, `vy_sel6of16` at 7 candidates) | `make formal` |
+| deliberate test mutants killed | 30, at most 2 waived | MUTANT_FIGURES | `make mutants` |
+| cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
+| cells of the whole design | 0.7 to 1 million | 1,544,208 cells, 307,240 um2 of cells and macros | `make synth` |
+| macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
+| setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | -284.5 ps (TNS -15,310 ps), hold +54.7 ps | `make synth` |
+| `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
 
-The whole design has not been synthesized yet (see the known issues).
+Place and route ran for `vy_vnp_lane` only (see the known issues). The gate-level
+checks of the release have not been run.
 
 ## Known issues
 
-- `make synth` of the whole design has not finished. One hierarchical run was stopped
-  after 87 minutes on a shared machine, with 48 ECNs still being mapped one instance
-  at a time. The architecture's estimate of about 10,000 cells per ECN is low: one ECN
-  maps to 14,567 cells, so the design will be well over the estimated 0.7 to 1 million
-  cells.
-- Mutation testing has judged 10 of its 30 rows (7 killed, 3 survived, see
-  `doc/mutants.rst`), and `make mutants` is not yet part of CI because one run costs
-  about 2 minutes and 1.7 GB per top-level mutant build.
-- Soft steps on the worn profile are not yet in the suite, because generating that
-  case took over 8 minutes.
-- `all_tags` uses all 32 tags but never holds 32 jobs live at once, because the
-  channel-controller model serves a requested read within a few cycles.
-- Not yet exercised: an abort or a timer expiry in the exact cycle of an end decision
-  or a response, two events on one counter in one cycle, and a job creation in the
-  cycle of a write to its profile.
-- An AXI4-Lite read of a profile entry that is stalled behind the commit engine
-  returns the new value if a write to the same entry executes in the meantime.
+- The synthesized design misses 425 MHz by 284.5 ps before placement. 148 endpoints
+  fail in two groups. The input stream header (`s_axis_tuser_i`) reaches job creation
+  in `vy_rrc` and the profile and counter updates in `vy_regs` through `vy_ingest` in
+  one cycle. The fix is a register stage on the input in `vy_ingest`, which moves
+  T_conv and the cycle of every event counted from a first beat by one, so the
+  specification, the model and the race cases move with it. The read address of the
+  `vy_cnp` buffers (-130.6 ps) drives 32 macros from one unbuffered net across the
+  lane hierarchy, and needs a register copy per lane or buffering in the layout.
+- The design is 1.54 million cells against the architecture's 0.7 to 1 million. The
+  16 `vy_cnp_lane` instances take 741,000 (26,000 in their three ECNs and 20,000 in
+  the lane's delay lines and coefficient logic each), the decision copies and output
+  buffer of `vy_synd_dec` 128,000 as flops, and the per-column row lists of
+  `vy_sched_tables` 72,000 as flops.
+- Place and route has run for `vy_vnp_lane` only. The other units are in `PNR_UNITS`
+  but not yet run. `vy_synd` (209,000 cells), `vy_sched` (about 90,000) and
+  `vy_cnp_lane` (46,000) are past the 40,000 cells a layout takes here and need
+  reduced sizes. With 30 % input and output delays on every port, the unit-level
+  timing of `vy_rrc` alone fails by 155.7 ps on combinational port-to-port paths
+  (`cfg_i` to `event_o`), so internal unit boundaries need their own budgets.
+- The gate-level checks (the smoke case on the synthesized netlist, and reset from X
+  in Icarus) have not been run.
+- The ECN invariant (six distinct symbols in order of reliability) has no formal proof.
+  It did not finish within five minutes at any size tried, and it is checked by
+  assertions in every simulation. The selector proof runs at 7 of its 16 candidates.
+  The rule that SUCCESS needs a zero syndrome accumulator is not proved, because
+  `vy_synd_acc` is in no proof harness.
+- The job-flow model accepts a window of outcomes around some boundaries that
+  `interface.rst` now fixes to the cycle (a timer expiry next to the last page, an
+  error response in the cycle of the last page, an abort next to an iteration end).
+  The race cases check those boundaries exactly.
+- `interface.rst` does not give the start cycle of the step-0 `WAIT_LIMIT` interval,
+  when the channel page of a job aborted during conversion is free again, or whether a
+  page in flight when its job is aborted counts as dropped.
+- The model is 1.2 to 2 times faster than before, not fast enough for every generator
+  to run in seconds. `worn_latency` takes about 90 s, because it decodes about 2,900
+  candidate codewords to find its failing one.
+- Mutant m17 (the reset value of `s2_last_q` in `vy_synd_acc`) is killed only by an
+  assertion. No port shows the difference.
 - Stall rule 2 of the specification never binds, because rule 1 for the same row one
   iteration back is always 3 cycles stronger.
-- Coverage, formal proofs and place and route have not been run.
