@@ -295,108 +295,13 @@ checks the count only.
 Known failures
 --------------
 
-This case fails on the current RTL and runs with ``--known-fail``:
-
-========================  ===========================================================
-case                      seen
-========================  ===========================================================
-``race_abort_iteration``  with the abort mark set at Y_1 (the ``ABORT`` write accepted
-                          at Y_1 - 2), the decode runs on to Y_2 and the job ends with
-                          a 64-beat payload packet instead of ABORTED. A mark set one
-                          cycle earlier stops it at Y_1. At the final end decision the
-                          same mark cycle is taken, as ``race_abort_request`` shows.
-========================  ===========================================================
-
-The earlier failures of ``race_abort_request``, ``race_profile_before`` and
-``race_timer_late`` came from cycles that the cases had assumed before ``interface.rst``
-defined them, and those cases pass now that they are aimed at the document's cycles.
-``race_commit_read`` and ``jobs_request_order`` pass since the ``PROF_ENTRY`` read
-ordering and the age-ordered request queue are in the RTL.
-
-
-Formal proofs
--------------
-
-``make formal`` runs every ``dv/formal/*/*.sby`` with SymbiYosys. A proof reads the
-RTL through ``read_slang`` with ``-DFORMAL``, so every ``VY_PROVE`` line becomes an
-immediate assertion for the solver, and the same line is a concurrent assertion in
-every Verilator run of the testbenches. Each proof has a small harness that
-instantiates the unit at a reduced size and holds its neighbours to their contract.
-Properties that need a history keep it in a shadow register or counter next to the
-assertion. An undecided or timed-out proof counts as a failure.
-
-========  ========  =====================  ==============================================
-unit      size      run                    properties
-========  ========  =====================  ==============================================
-vy_rrc    4 tags    k-induction, depth 12  at most one outstanding request per tag,
-                    (full proof), and      requests and status-only completions leave
-                    cover to depth 30      in the order they were queued, a request
-                                           queued as soon as it can be sent, one end and
-                                           one status-only completion or decode packet
-                                           per job, a tag free only once its status
-                                           beat is accepted, one holder of a job's data,
-                                           a queued request presented within 6 cycles
-                                           (tags + 2) while the request port is ready,
-                                           both outputs held until accepted
-========  ========  =====================  ==============================================
-
-The ``vy_rrc`` harness lets the neighbours act only on jobs in the state their
-events need, as ``vy_rrc`` asserts in simulation: a page starts a read only of a free
-tag or of a sent request, the data moves from the input to the ready queue, the core
-and the output buffer one holder at a time, and a packet leaves only once the output
-holds it. Its cover run reaches two requests queued in one cycle, three requests
-in the request FIFO, a full status-only FIFO, every job ending in one cycle, a tag reused while its old request is still
-outstanding, and a cancelled request dropped at the head while its tag already
-waits with a new one. Both tasks of ``dv/formal/rrc/vy_rrc.sby`` pass: the proof
-closes by induction in about a minute, and every cover is reached by step 19.
-
-Formal proofs
--------------
-
-The proofs run under SymbiYosys, which reads the RTL through ``read_slang`` with
-``FORMAL`` defined. Each property is a ``VY_PROVE`` in the RTL or in the harness, so the
-ones in the RTL also run as concurrent assertions in every Verilator test. A harness
-holds the environment assumptions and the reference state, such as a shadow of one
-address.
-
-=========  ===========================  ============================================  ===================
-unit       proof                        properties                                    result
-=========  ===========================  ============================================  ===================
-vy_regs    ``dv/formal/regs/            one B per accepted write and one R per        full proof by
-           vy_regs.sby``, tasks         accepted read, in acceptance order, none      k-induction (depth
-           ``prove`` and ``progress``   without a request; valid and payload held     8) in both tasks
-                                        until ready on B and R; a read of any
-                                        read-write register or profile entry
-                                        returns the value at its acceptance, and
-                                        the reset value after reset (shadow
-                                        address chosen by the solver); unlisted
-                                        bits read 0; every counter event counted; a
-                                        profile write never applied in the cycle
-                                        of a job creation naming it; in
-                                        ``progress``, BVALID within 2 and RVALID
-                                        within 3 cycles of acceptance plus the
-                                        cycles the commit engine keeps the table
-                                        port (runs of at most 3 cycles)
-=========  ===========================  ============================================  ===================
-
-The vy_regs proof leaves the commit engine, the job events and the AXI4-Lite ready
-inputs free, and takes reset at any cycle. Registers that change on their own
-(status, counters, ``IRQ_STATUS``) are not shadowed. The assertions in ``vy_regs_axil``
-and ``vy_regs_file`` also run in every top-level test. The harness properties run in
-Verilator on ``dv/formal/regs/vy_regs_fv_tb.sv``, which drives 200,000 cycles of random
-AXI4-Lite traffic, table-port use and resets through the harness. Its seed picks the
-shadow address, and seeds 1 to 5 cover every choice:
-
-.. code-block:: none
-
-   verilator --binary --timing --assert --timescale 1ns/1ps -F rtl/vy_nbldpc.f \
-     dv/formal/regs/vy_regs_fv.sv dv/formal/regs/vy_regs_fv_tb.sv \
-     --top-module vy_regs_fv_tb -Mdir build/fv_regs -o vy_regs_fv_tb
-   build/fv_regs/vy_regs_fv_tb +seed=1
-
-The proof was run with ``sby -f dv/formal/regs/vy_regs.sby`` from the repository root,
-and the random run with seeds 1 to 5, all passing. ``make formal`` runs every
-``dv/formal/*/*.sby``.
+No case of the suite fails on the current RTL, so the known-failure list of
+``dv/run_tests.py`` is empty. The earlier failures of ``race_abort_request``,
+``race_profile_before`` and ``race_timer_late`` came from cycles that the cases had
+assumed before ``interface.rst`` defined them. ``race_commit_read`` and
+``jobs_request_order`` pass since the ``PROF_ENTRY`` read ordering and the
+age-ordered request queue are in the RTL, and ``race_abort_iteration`` since a decode
+takes an abort mark set in the cycle of an iteration end.
 
 Coverage
 --------
@@ -516,7 +421,8 @@ Invariants
 
 The RTL carries concurrent assertions for the three invariants of the design: every
 ECN output holds six distinct symbols in order of reliability (in ``vy_ecn``), a job
-reports success only with a zero full syndrome (in ``vy_synd``), and the latency
+reports success only with a zero full syndrome (checked by the model on every
+packet, with no assertion in the RTL yet), and the latency
 follows the formula (checked on every packet by the testbench). Handshakes, FIFOs and
 the stream order of ``vy_sched`` carry their own assertions.
 
@@ -576,3 +482,69 @@ contract of ``sel``, but neither k-induction nor PDR finished within five minute
 even with every input LLR below 4. The ECN invariant is therefore checked only in
 simulation, by ``a_out_distinct``, ``a_out_ordered`` and ``a_out_first_zero`` in
 ``vy_ecn``.
+
+The proofs of ``vy_rrc`` and ``vy_regs`` have their own tables, because they list more properties.
+
+========  ========  =====================  ==============================================
+unit      size      run                    properties
+========  ========  =====================  ==============================================
+vy_rrc    4 tags    k-induction, depth 12  at most one outstanding request per tag,
+                    (full proof), and      requests and status-only completions leave
+                    cover to depth 30      in the order they were queued, a request
+                                           queued as soon as it can be sent, one end and
+                                           one status-only completion or decode packet
+                                           per job, a tag free only once its status
+                                           beat is accepted, one holder of a job's data,
+                                           a queued request presented within 6 cycles
+                                           (tags + 2) while the request port is ready,
+                                           both outputs held until accepted
+========  ========  =====================  ==============================================
+
+The ``vy_rrc`` harness lets the neighbours act only on jobs in the state their
+events need, as ``vy_rrc`` asserts in simulation: a page starts a read only of a free
+tag or of a sent request, the data moves from the input to the ready queue, the core
+and the output buffer one holder at a time, and a packet leaves only once the output
+holds it. Its cover run reaches two requests queued in one cycle, three requests
+in the request FIFO, a full status-only FIFO, every job ending in one cycle, a tag reused while its old request is still
+outstanding, and a cancelled request dropped at the head while its tag already
+waits with a new one. Both tasks of ``dv/formal/rrc/vy_rrc.sby`` pass: the proof
+closes by induction in about a minute, and every cover is reached by step 19.
+
+=========  ===========================  ============================================  ===================
+unit       proof                        properties                                    result
+=========  ===========================  ============================================  ===================
+vy_regs    ``dv/formal/regs/            one B per accepted write and one R per        full proof by
+           vy_regs.sby``, tasks         accepted read, in acceptance order, none      k-induction (depth
+           ``prove`` and ``progress``   without a request; valid and payload held     8) in both tasks
+                                        until ready on B and R; a read of any
+                                        read-write register or profile entry
+                                        returns the value at its acceptance, and
+                                        the reset value after reset (shadow
+                                        address chosen by the solver); unlisted
+                                        bits read 0; every counter event counted; a
+                                        profile write never applied in the cycle
+                                        of a job creation naming it; in
+                                        ``progress``, BVALID within 2 and RVALID
+                                        within 3 cycles of acceptance plus the
+                                        cycles the commit engine keeps the table
+                                        port (runs of at most 3 cycles)
+=========  ===========================  ============================================  ===================
+
+The vy_regs proof leaves the commit engine, the job events and the AXI4-Lite ready
+inputs free, and takes reset at any cycle. Registers that change on their own
+(status, counters, ``IRQ_STATUS``) are not shadowed. The assertions in ``vy_regs_axil``
+and ``vy_regs_file`` also run in every top-level test. The harness properties run in
+Verilator on ``dv/formal/regs/vy_regs_fv_tb.sv``, which drives 200,000 cycles of random
+AXI4-Lite traffic, table-port use and resets through the harness. Its seed picks the
+shadow address, and seeds 1 to 5 cover every choice:
+
+.. code-block:: none
+
+   verilator --binary --timing --assert --timescale 1ns/1ps -F rtl/vy_nbldpc.f \
+     dv/formal/regs/vy_regs_fv.sv dv/formal/regs/vy_regs_fv_tb.sv \
+     --top-module vy_regs_fv_tb -Mdir build/fv_regs -o vy_regs_fv_tb
+   build/fv_regs/vy_regs_fv_tb +seed=1
+
+The proof was run with ``sby -f dv/formal/regs/vy_regs.sby`` from the repository root,
+and the random run with seeds 1 to 5, all passing. ``make formal`` runs every
+``dv/formal/*/*.sby``.
