@@ -128,6 +128,12 @@ converts, ``vy_sched`` while the page waits in the ready queue, the core during
 decode and ``vy_synd`` from the end decision. ``vy_rrc`` ends a job only when its
 holder has released its data, and reports the status-only outcomes to ``vy_synd``.
 
+An ``ABORT`` write reaches ``vy_rrc`` one cycle after it executes and sets the job's
+mark at the next edge. The iteration-end decision in ``vy_sched_ctrl`` looks at the
+marks together with the abort that arrives in its own cycle (``abort_now``), so a
+mark set in the cycle of an iteration end counts there, as it does at the end
+decision in ``vy_rrc``.
+
 Read requests and status-only completions leave ``vy_rrc`` through two FIFOs of tags
 (``vy_rrc_fifo``), each as deep as there are tags. A FIFO takes any set of tags in
 one cycle and writes them at the tail lowest tag first, at slot ``tail + rank``,
