@@ -21,15 +21,18 @@ elab:
 	$(PYTHON) syn/check_elab.py $(BUILD)/elab/yosys.log
 
 # The three suites run side by side, and the cases of each share one build
+# With COVERAGE=1 the suites of make test run on coverage builds, and make coverage
+# reports on their data instead of running them a second time
 test:
 	mkdir -p $(BUILD)
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(COVERAGE),--coverage)
 
 # COVERAGE_FLAGS=--strict also fails on a figure under the target
 COVERAGE_FLAGS ?=
 coverage:
 	mkdir -p $(BUILD)
-	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) $(COVERAGE_FLAGS)
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) \
+	  $(if $(COVERAGE),--report-only) $(COVERAGE_FLAGS)
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model/tests

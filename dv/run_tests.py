@@ -58,17 +58,22 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--coverage", action="store_true",
+                        help="run both testbenches on coverage builds, data under BUILD/coverage")
     args = parser.parse_args()
     build = Path(args.build).resolve()
     jobs = str(max(1, args.jobs))
+    benches = build / "coverage" if args.coverage else build
+    coverage = ["--coverage"] if args.coverage else []
     # The top-level suite takes longest, so the other two run at a lower priority
     suites = [
         ("model", [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model/tests"],
          600, 5),
-        ("cnp", [sys.executable, "dv/cnp_tb/run_cnp.py", "--build-dir", str(build / "cnp_tb"),
-                 "--jobs", jobs], 1200, 5),
-        ("top", [sys.executable, "dv/tb/run_top.py", "--build", str(build / "top"),
-                 "--jobs", jobs] + [f"--known-fail={name}" for name in KNOWN_FAIL], 3000, 0),
+        ("cnp", [sys.executable, "dv/cnp_tb/run_cnp.py", "--build-dir", str(benches / "cnp_tb"),
+                 "--jobs", jobs] + coverage, 1200, 5),
+        ("top", [sys.executable, "dv/tb/run_top.py", "--build", str(benches / "top"),
+                 "--jobs", jobs] + coverage + [f"--known-fail={name}" for name in KNOWN_FAIL],
+         3000, 0),
     ]
 
     # Suites run side by side, each one's output is printed whole once it ends

@@ -53,16 +53,17 @@ registers), `specification.rst` (arithmetic and schedule), `microarchitecture.rs
 The test command is
 
 ```
-make lint elab test coverage formal mutants
+make lint elab test coverage formal mutants COVERAGE=1
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the design, and `make elab`
 elaborates it in Yosys and fails on any latch, loop, undriven or multiply driven net.
 `make test` runs the model's own tests, the check-node testbench and the top-level
 testbench against the Python model, with the suites and the top-level cases in
-parallel on one shared Verilator build. `make coverage` reruns both testbenches on a
-coverage build and reports line and branch coverage per unit and the test plan's
-cover points. `make formal` runs every SymbiYosys proof in `dv/formal`, and `make
+parallel on one shared Verilator build. `make coverage` reports line and branch coverage per unit and the
+test plan's cover points. With `COVERAGE=1`, `make test` runs both testbenches on
+coverage builds and `make coverage` reports on that run, and without it `make
+coverage` runs the testbenches itself. `make formal` runs every SymbiYosys proof in `dv/formal`, and `make
 mutants` applies each of the 30 deliberate test mutants of `dv/mutants` to a copy of
 the tree and runs the test named for it. `.ci/run` installs the Python packages
 (galois, pytest) and ccache and runs the test command. Verilator 5.052, slang, Yosys
