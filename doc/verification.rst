@@ -332,30 +332,29 @@ is missing, when a waiver matches no point, when a suite fails on the coverage b
 or when a cover point of the test plan was not hit. With ``COVERAGE_FLAGS=--strict``
 it also fails on a figure under the target.
 
-The first run of ``make coverage`` gave these figures after the waivers:
+The last run of ``make coverage``, over the whole suite with the job-flow and race
+cases, gave these figures (without and with the waivers):
 
-=======  ==================  ==================
-unit     lines               branches
-=======  ==================  ==================
-cnp      65/65 100 %         26/26 100 %
-common   21/21 100 %         16/16 100 %
-ingest   88/90 97.8 %        64/69 92.8 %
-mem      52/52 100 %         26/26 100 %
-regs     213/217 98.2 %      123/128 96.1 %
-rrc      102/102 100 %       71/74 95.9 %
-sched    292/292 100 %       143/143 100 %
-synd     171/171 100 %       62/62 100 %
-top      6/6 100 %           none
-vnp      94/94 100 %         36/36 100 %
-all      1104/1110 99.5 %    567/580 97.8 %
-=======  ==================  ==================
+=======  ==================  ==================  ==================  ==================
+unit     lines               lines, waived out   branches            branches, waived
+=======  ==================  ==================  ==================  ==================
+cnp      82/82 100 %         65/65 100 %         28/30 93.3 %        26/26 100 %
+common   21/21 100 %         21/21 100 %         16/16 100 %         16/16 100 %
+ingest   88/93 94.6 %        88/90 97.8 %        66/72 91.7 %        66/69 95.7 %
+mem      52/52 100 %         52/52 100 %         26/26 100 %         26/26 100 %
+regs     173/175 98.9 %      173/175 98.9 %      97/99 98.0 %        97/99 98.0 %
+rrc      200/200 100 %       200/200 100 %       142/145 97.9 %      141/143 98.6 %
+sched    292/292 100 %       292/292 100 %       144/145 99.3 %      143/143 100 %
+synd     171/171 100 %       171/171 100 %       62/62 100 %         62/62 100 %
+top      6/6 100 %           6/6 100 %           none                none
+vnp      94/94 100 %         94/94 100 %         36/36 100 %         36/36 100 %
+all      1179/1186 99.4 %    1162/1166 99.7 %    617/631 97.8 %      613/620 98.9 %
+=======  ==================  ==================  ==================  ==================
 
-Without the waivers the whole RTL is at 99.2 % of lines and 96.6 % of branches. The
-arms still missed are reads of unmapped addresses and of the write-only registers, a
+The arms still missed are reads of two unmapped or write-only register groups, a
 step-1 page that starts with a strobe other than 0, a page of more than 127 beats, an
-abort of a job whose read is converting, an abort of a job after its end decision and
-before its packet has left, and the end of a job whose read request is held by the
-channel controller.
+abort of a job whose read is converting, and two rarely taken arms of the response
+and end handling of ``vy_rrc``.
 
 Cover points
 ~~~~~~~~~~~~
@@ -412,9 +411,8 @@ cover point                               hit when                              
                                           two events of ``CNT_TIMEOUT``
 ========================================  ==========================================  ====================
 
-The last column names the case that hits the point in the current suite, or the test
-that should hit it. The job-flow random test and the same-cycle cases are not yet in
-the suite, so ``make coverage`` fails on these eight points until they are.
+The last column names the case that hits the point. With the job-flow and race cases
+in the suite, every point is hit (33 of 33 in ``make coverage``).
 
 Invariants
 ----------

@@ -90,8 +90,8 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 | idle latency, default profile | formula | 264 + 288 I cycles | `make test` |
 | packets bit-exact against the model | all | all packets of every case | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2 | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
-| line and branch coverage of the RTL | 90 % each | COVERAGE_FIGURES | `make coverage` |
-| test-plan cover points hit | all | COVER_POINTS | `make coverage` |
+| line and branch coverage of the RTL | 90 % each | lines 99.4 % (99.7 % with the four listed waivers), branches 97.8 % (98.9 %) | `make coverage` |
+| test-plan cover points hit | all | 33 of 33 | `make coverage` |
 | formal proofs | pass | 5 of 5 pass (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, `vy_sel6of16` at 7 candidates) | `make formal` |
 | deliberate test mutants killed | 30, at most 2 waived | MUTANT_FIGURES | `make mutants` |
 | cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
