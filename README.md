@@ -144,7 +144,7 @@ checks of the release have not been run.
   candidate codewords to find its failing one.
 - `make mutants` is not in CI. A run from an empty compiler cache takes about 50
   minutes here, because most rows need a build of the top-level testbench, and CI
-  would then run well past half an hour. It passes outside CI.
+  would then run well past half an hour.
 - Mutant m17 (the reset value of `s2_last_q` in `vy_synd_acc`) is killed only by an
   assertion. No port shows the difference.
 - Stall rule 2 of the specification never binds, because rule 1 for the same row one
