@@ -163,12 +163,9 @@ case                      purpose
                           one cycle ahead, the read returns the new value
 ========================  ============================================================
 
-Not yet covered: soft steps on the worn profile (its case generator is too slow
-for CI so far), an abort or a timer expiry in the exact cycle of an end decision or
-a response, two events on one counter in one cycle, and a job creation in the same
-cycle as a write to its profile. ``all_tags`` does not hold all 32 jobs live at once,
-because the channel model serves a requested read within a few cycles, but
-``flow_grosbeak`` does (see below).
+Not yet covered: an abort in the exact cycle of a decode start. ``all_tags`` does
+not hold all 32 jobs live at once, because the channel model serves a requested read
+within a few cycles, but ``flow_grosbeak`` does (see below).
 
 Job-flow test
 -------------
@@ -267,10 +264,6 @@ while seven older requests wait behind a stalled request port, and the older one
 leave first. ``make soak`` runs the cases in
 ``dv/tests/cases/soak`` on further seeds, with more aborts, tighter timers, worn-only
 traffic and a second reset epoch.
-=======
-for CI so far) and an abort in the exact cycle of a decode start. ``all_tags`` does
-not hold all 32 jobs live at once, because the channel model serves a requested read
-within a few cycles.
 
 The ``race_*`` cases hit the rows of the table of simultaneous requests in
 ``interface.rst`` in their exact cycle, counted as in its table of event cycles. A
