@@ -94,7 +94,7 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 | line and branch coverage of the RTL | 90 % each | lines 99.4 % (99.7 % with the four listed waivers), branches 97.8 % (98.9 %) | `make coverage` |
 | test-plan cover points hit | all | 33 of 33 | `make coverage` |
 | formal proofs | pass | 5 of 5 pass (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, `vy_sel6of16` at 7 candidates) | `make formal` |
-| deliberate test mutants killed | 30, at most 2 waived | MUTANT_FIGURES | `make mutants` |
+| deliberate test mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived (the six rows in `vy_rrc` and `vy_regs` re-run on the final RTL, the other 24 in a full run before those two units changed); not in CI | `make mutants` |
 | cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
 | cells of the whole design | 0.7 to 1 million | 1,544,208 cells, 307,240 um2 of cells and macros | `make synth` |
 | macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
