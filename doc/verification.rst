@@ -56,12 +56,13 @@ check-node runner ``dv/cnp_tb/run_cnp.py`` generates its vectors while it builds
 ``tb_ecn`` and ``tb_cnp``, and then runs its tests on the same pool size.
 
 The critical path of ``make test`` is the Verilator build of ``tb_top`` followed by
-the simulation of ``random``. Measured on the shared 8-core machine with a load
-average of 12 to 42 from other work, ``make lint elab test`` took 15.0 minutes from a
-clean build folder: 2.5 minutes for lint and elab, 9.9 for the ``tb_top`` build and
-2.7 for the simulations still running after it (``random`` alone took 155 s). The
-generators ran beside the build and took 50 to 573 s each under that load. The
-command has not been measured on an idle machine.
+the simulation of ``random``. CI runs ``make lint elab test coverage formal
+COVERAGE=1``, so the suites run once, on coverage builds, and ``make coverage`` reports
+on their data. From a clean clone with an empty home folder, on the 8-core machine
+with one place-and-route run beside it, the whole of ``.ci/run`` took 14.9 minutes:
+about 2.5 for lint and elab, 9 for the suites (the coverage build of ``tb_top`` took
+334 s and the top-level cases 536 s in all), and about 3 for the report and the five
+proofs. The command has not been measured on an idle machine.
 
 When ``ccache`` is installed, both runners compile through it with the cache in the
 build folder (``CCACHE_DIR``), because CI runs with an empty home folder. A rebuild

@@ -84,6 +84,7 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
+| `.ci/run` from a clean clone with an empty HOME | about half an hour | 14.9 minutes (lint, elab, test on coverage builds, coverage, formal) | `.ci/run` |
 | latency deviation from the formula, every decode packet with ready held high | 0 cycles | 0 cycles on every decode packet of the cases with ready held high | `make test` |
 | default-profile iteration time | at most 352 cycles | 288 cycles (no stalls) | `make test` |
 | worn-profile iteration time | none | 432 cycles (no stalls) | `make test` |
