@@ -120,8 +120,10 @@ checks of the release have not been run.
   the lane's delay lines and coefficient logic each), the decision copies and output
   buffer of `vy_synd_dec` 128,000 as flops, and the per-column row lists of
   `vy_sched_tables` 72,000 as flops.
-- Place and route has run for `vy_vnp_lane` only. The other units are in `PNR_UNITS`
-  but not yet run. `vy_synd` (209,000 cells), `vy_sched` (about 90,000) and
+- Place and route has run for `vy_vnp_lane` only. The first layout of `vy_ingest`
+  (26,600 cells) was stopped by the out-of-memory killer in detailed routing at 16 GB,
+  with a CI run on the same 24 GB machine. The other units are in `PNR_UNITS` but not
+  yet run. `vy_synd` (209,000 cells), `vy_sched` (about 90,000) and
   `vy_cnp_lane` (46,000) are past the 40,000 cells a layout takes here and need
   reduced sizes. With 30 % input and output delays on every port, the unit-level
   timing of `vy_rrc` alone fails by 155.7 ps on combinational port-to-port paths
