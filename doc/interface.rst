@@ -68,10 +68,21 @@ whose read of that step has been requested and not yet received. Pages whose epo
 differs from ``CTRL.epoch`` are dropped and counted. Dropped pages are drained, that
 is, every beat is accepted and discarded.
 
-While the block is disabled (``CTRL.enable`` low) or in reset, ``s_axis_tready_o`` is
-low. After the last beat of a read it stays low until the conversion of that read has
-read the whole strobe-count memory, and also while that memory holds a read that
-waits for a free channel page.
+Every accepted beat goes into an input register, and the block takes it from there
+in the next cycle at the earliest. Everything this document says of a beat (job
+creation, drops, errors, the end of a read) happens in the cycle in which the block
+takes it, one cycle after the port accepted it when the input does not stall.
+
+The input stalls, and leaves its beat in the input register, while the block is
+disabled (``CTRL.enable`` low), after the last beat of a read until the conversion of
+that read has read the whole strobe-count memory, while that memory holds a read that
+waits for a free channel page, in the cycle in which a loading read is discarded, and
+for one cycle before a page of another read ends an incomplete read (see below).
+``s_axis_tready_o`` is high while the block is enabled and the input register is
+empty or its beat is taken in the same cycle. So the port accepts one more beat after
+a stall has begun, and then holds ``s_axis_tready_o`` low until the stall ends. In
+reset, and while the block is disabled, ``s_axis_tready_o`` is low. A beat left in
+the input register when the block is disabled is taken once it is enabled again.
 
 Output packets
 --------------
@@ -196,8 +207,8 @@ decision wins over an abort in the same cycle or later only if it finishes the j
 another read keeps the abort mark and ends ABORTED instead of queuing the request.
 
 Timers. ``READ_TIMEOUT`` limits each read from the queuing of its request until its
-last page is accepted. This timer is frozen while ``s_axis_tready_o`` is low and while
-the input carries a page of another read. ``WAIT_LIMIT`` limits the same interval, and
+last page is taken. This timer is frozen in every cycle in which the input stalls and
+while the input carries a page of another read. ``WAIT_LIMIT`` limits the same interval, and
 for step 0 the interval from job creation to the last page, and it is never frozen.
 Either expiry ends the job TIMEOUT. A response arriving in the cycle of the expiry
 wins. A value of 0 disables a timer.
@@ -251,7 +262,7 @@ address       name                type  fields
 0x104+0x20p   PROF_COMMIT(p)      WO    [0] commit
 0x108+0x20p   PROF_STATUS(p)      RO    [0] valid, [1] committing, [7:4] error,
                                         [13:8] live jobs
-0x10C+0x20p   PROF_TIMING(p)      RO    [15:0] T_iter, [31:16] T_conv+T_head+T_tail
+0x10C+0x20p   PROF_TIMING(p)      RO    [15:0] T_iter, [31:16] T_in+T_conv+T_head+T_tail
 0x1000+...    PROF_ENTRY(p,r,e)   RW    at 0x1000 + 0x400p + 0x80r + 4e (e < 18):
                                         [5:0] column, [11:6] shift, [15:12] coef
 0x107C+...    PROF_DEG(p,r)       RW    at 0x107C + 0x400p + 0x80r: [4:0] degree
@@ -340,9 +351,11 @@ decode is taken, ``Y_i = s + T_head + i T_iter + T_tail - 2`` in the terms of
 =======================================  =============================================
 event                                    cycle
 =======================================  =============================================
-job creation                             the cycle in which the first beat of its
-                                         step-0 page is accepted
-read complete                            the cycle in which its last beat is accepted
+job creation                             the cycle in which the block takes the
+                                         first beat of its step-0 page from the input
+                                         register
+read complete                            the cycle in which the block takes its last
+                                         beat from the input register
 register write executed                  the cycle after its acceptance, as above,
                                          or with the read it waits for (a profile
                                          write is refused or takes effect then)
@@ -360,9 +373,9 @@ read timer expiry                        the first cycle in which the timer has 
 
 For example, an ``ABORT`` whose later handshake falls at Y - 2 sets the mark at Y,
 in the same cycle as the end decision. A profile write whose later handshake falls
-one cycle before the first beat of a step-0 page naming that profile is executed in
-the cycle of the job creation, so the creation is taken first and the write gets
-SLVERR.
+in the cycle in which the port accepts the first beat of a step-0 page naming that
+profile is executed in the cycle of the job creation when the input does not stall, so
+the creation is taken first and the write gets SLVERR.
 
 At every Y_i of a decode whose job carries an abort mark, the decode stops. If Y_i is
 also the end decision that finishes the job (a zero syndrome, or the iteration limit
