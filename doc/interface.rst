@@ -143,8 +143,10 @@ bits     field        meaning
 9:6      epoch        epoch of the request
 =======  ===========  ======================================================
 
-A read is complete when its last page is accepted, and the response only closes the
-request. A request stays outstanding until its response arrives, even when its job
+A read is complete when the block takes the last beat of its last page from the
+input register (see "Event cycles"), and the response only closes the request. An
+error response in the cycle in which the read completes counts as one after the
+read is complete. A request stays outstanding until its response arrives, even when its job
 has ended, and the next request for the same tag is held back until then. Responses
 for a tag with no outstanding request, or with another epoch, are dropped and
 counted. ``rd_rsp_ready_o`` is high whenever the block is out of reset.
@@ -211,7 +213,7 @@ last page is taken. This timer is frozen in every cycle in which the input stall
 while the input carries a page of another read. ``WAIT_LIMIT`` limits the same interval, and
 for step 0 the interval from job creation to the last page, and it is never frozen.
 Either expiry ends the job TIMEOUT. A response arriving in the cycle of the expiry
-wins. A value of 0 disables a timer.
+wins, and so does a read that completes in that cycle. A value of 0 disables a timer.
 
 Reset
 -----
