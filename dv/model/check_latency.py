@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Check first-beat cycles of a simulation against the decode timeline of the model.
 
-The simulation log gives, for every step-0 read, the cycle of its last accepted beat
-(``LAT E <tag> <cycle>``) and the cycle of the first beat of its packet
+The simulation log gives, for every step-0 read, the cycle in which the port accepts its
+last beat (``LAT E <tag> <cycle>``) and the cycle of the first beat of its packet
 (``LAT F <tag> <cycle>``). The check holds for cases with one read per job and the
 output always ready.
 """
@@ -21,8 +21,8 @@ def read_timing(path):
     timing = {}
     for line in path.read_text().split("\n"):
         if line.startswith("PROFILE"):
-            slot, t_iter, t_head, t_tail, t_conv, k_cols = map(int, line.split()[1:])
-            timing[slot] = schedule.Timing(t_iter, t_head, t_tail, t_conv, k_cols, ())
+            slot, t_iter, t_head, t_tail, t_in, t_conv, k_cols = map(int, line.split()[1:])
+            timing[slot] = schedule.Timing(t_iter, t_head, t_tail, t_conv, k_cols, (), t_in)
     return timing
 
 

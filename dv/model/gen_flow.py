@@ -223,8 +223,7 @@ class FlowCase:
                 pages[FIRST_PAGE[step]:FIRST_PAGE[step] + len(listed)] = listed
             plan.append(f"JOB {job['tag']} {job['slot']} {job['last_step']} " + " ".join(map(str, pages)))
         plan += self.actions()
-        timing = [f"PROFILE {s} {t.t_iter} {t.t_head} {t.t_tail} {t.t_conv} {t.k_cols}"
-                  for s, t in self.timing.items()]
+        timing = [t.line(s) for s, t in self.timing.items()]
         files = {
             "setup.txt": self.firmware(self.epoch),
             "flow.txt": plan,

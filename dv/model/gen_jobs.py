@@ -314,24 +314,22 @@ class Script:
     # Latency helpers
 
     def decode_end(self, iterations):
-        """Cycles from the last beat of an idle read to the end decision after the
-        given number of iterations."""
+        """Cycles from the port's acceptance of the last beat of an idle read to the end
+        decision after the given number of iterations."""
         t = self.timing
-        return t.t_conv + t.t_head + iterations * t.t_iter + t.t_tail - 2
+        return t.t_in + t.t_conv + t.t_head + iterations * t.t_iter + t.t_tail - 2
 
     def mid_iteration(self, iterations):
-        """Cycles from the last beat of an idle read to a point inside the given
-        iteration, before the issue of that iteration ends and after the end decision
-        of the iteration before it."""
+        """Cycles from the port's acceptance of the last beat of an idle read to a point
+        inside the given iteration, before the issue of that iteration ends and after
+        the end decision of the iteration before it."""
         t = self.timing
-        return t.t_conv + t.t_head + iterations * t.t_iter - 120
+        return t.t_in + t.t_conv + t.t_head + iterations * t.t_iter - 120
 
     # Files
 
     def files(self):
-        t = self.timing
-        timing = [f"PROFILE {p} {t.t_iter} {t.t_head} {t.t_tail} {t.t_conv} {t.k_cols}"
-                  for p in sorted(self.profiles_timed)]
+        timing = [self.timing.line(p) for p in sorted(self.profiles_timed)]
         expect = []
         for p in self.packets:
             expect.append(f"PKT {p['tag']} {p['outcome']} {p['step']} {p['iterations']} "
@@ -891,6 +889,10 @@ AXI_DELAY = 3
 EXECUTE = 1
 ABORT_MARK = 2
 
+# The block takes a beat from its input register, and so creates a job, in the cycle
+# after the port accepted it while the input does not stall
+TAKE = schedule.T_IN
+
 # A read timer expires in the cycle after it has counted READ_TIMEOUT cycles
 EXPIRY = 1
 
@@ -977,12 +979,14 @@ def profile_race_entry(s):
 
 def profile_write_race(s, name, tag, word, write_after, resp=None):
     """A step-0 page naming profile 0 and a write to one of its entries accepted
-    write_after cycles after the job creation (before it when negative)."""
+    write_after cycles after the job creation (before it when negative). The job is
+    created TAKE cycles after the port accepts the page's first beat."""
     entry, _, new = profile_race_entry(s)
     s.add("WAIT", 4)
     s.add("AXIDELAY", 0)
     s.add("MARK", s.label(name))
-    page_at, write_at = max(0, -write_after), max(0, write_after)
+    after_beat = TAKE + write_after
+    page_at, write_at = max(0, -after_beat), max(0, after_beat)
     read = s.send_read(f"{name}0", word, tag=tag, step=0, lead=delayed(page_at))
     s.write(entry, new, resp, lead=delayed(write_at))
     s.add("JOIN")
@@ -1308,9 +1312,9 @@ def race_counter(s):
     read timers reach their limit in the same cycle and expire in consecutive cycles,
     lowest tag first. Then WAIT_LIMIT ends a job waiting for a step-1 read queued at an
     end decision Y and a job created by a step-0 page that never ends. The interval of a
-    step-0 job has no start cycle in the event table, so the page starts from one cycle
-    before Y to two cycles after it, and both jobs must be counted every time. A reset
-    clears the unfinished page."""
+    step-0 job has no start cycle in the event table, so the job is created from one
+    cycle before Y to two cycles after it, and both jobs must be counted every time. A
+    reset clears the unfinished page."""
     s.begin(epoch=13, iter_max=[1, 1, 10])
     timer_pair(s, "p", older=7, younger=4, limit=300, error_next=False)
     low = s.expect(4, TIMEOUT, step=1)
@@ -1332,7 +1336,7 @@ def race_counter(s):
         w = s.bad(1)
         read = s.send_read(f"{name}0", w, tag=2, step=0, last_step=1)
         s.decoded(read, 1)
-        due = s.decode_end(1) + offset
+        due = s.decode_end(1) + offset - TAKE
         s.add("AT", read, due)
         w, _ = s.good(1)
         s.raw_page(f"{name}1", w, header(3, 0, epoch=s.epoch), beats=40, last=False)

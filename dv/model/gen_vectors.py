@@ -376,8 +376,7 @@ class Case:
         return lines
 
     def timing_lines(self):
-        t = self.timing
-        return [f"PROFILE {self.slot} {t.t_iter} {t.t_head} {t.t_tail} {t.t_conv} {t.k_cols}"]
+        return [self.timing.line(self.slot)]
 
     def read_lines(self, jobs):
         lines = []

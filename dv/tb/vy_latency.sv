@@ -6,6 +6,7 @@ package vy_latency;
   localparam longint Never = -64'sd1 <<< 40;
   localparam real ClockGhz = 0.425;
 
+  longint t_in = -1;
   longint t_conv = -1;
   longint t_head = -1;
   longint t_iter[NumProfiles] = '{default: -1};
@@ -52,26 +53,29 @@ package vy_latency;
     return (count * fit.sum_xy - fit.sum_x * fit.sum_y) / (count * fit.sum_xx - fit.sum_x * fit.sum_x);
   endfunction
 
-  // One line per profile slot: "PROFILE slot t_iter t_head t_tail t_conv k_cols"
+  // One line per profile slot: "PROFILE slot t_iter t_head t_tail t_in t_conv k_cols"
   function automatic void load();
     line_t lines[$];
     if (load_lines("timing.txt", lines) < 0) $fatal(1, "cannot open %s/timing.txt", vector_dir);
     foreach (lines[i]) begin
       int slot;
-      if (lines[i][0] != "PROFILE" || lines[i].size() < 6)
+      if (lines[i][0] != "PROFILE" || lines[i].size() != 8)
         $fatal(1, "timing.txt line %0d: expected a PROFILE line", i + 1);
       slot = int'(to_num(lines[i][1]));
       if (slot >= NumProfiles) $fatal(1, "timing.txt line %0d: profile %0d", i + 1, slot);
       t_iter[slot] = longint'(to_num(lines[i][2]));
       if (t_head >= 0 && t_head != longint'(to_num(
               lines[i][3]
-          )) || t_conv >= 0 && t_conv != longint'(to_num(
+          )) || t_in >= 0 && t_in != longint'(to_num(
               lines[i][5]
+          )) || t_conv >= 0 && t_conv != longint'(to_num(
+              lines[i][6]
           )))
-        $fatal(1, "timing.txt: T_head and T_conv must be the same for every profile");
+        $fatal(1, "timing.txt: T_head, T_in and T_conv must be the same for every profile");
       t_head = longint'(to_num(lines[i][3]));
       t_tail[slot] = longint'(to_num(lines[i][4]));
-      t_conv = longint'(to_num(lines[i][5]));
+      t_in = longint'(to_num(lines[i][5]));
+      t_conv = longint'(to_num(lines[i][6]));
     end
     if (t_conv < 0) $fatal(1, "timing.txt: no PROFILE line");
   endfunction
@@ -85,7 +89,7 @@ package vy_latency;
     foreach (t_tail[p]) if (t_tail[p] > longest_tail) longest_tail = t_tail[p];
     foreach (iter_max[s])
     if (longint'(iter_max[s]) > most_iterations) most_iterations = longint'(iter_max[s]);
-    return 2 * (t_conv + t_head + longest_tail + (most_iterations + 1) * longest_iter) +
+    return 2 * (t_in + t_conv + t_head + longest_tail + (most_iterations + 1) * longest_iter) +
         longint'(max_gap) + 2000;
   endfunction
 
@@ -124,6 +128,7 @@ package vy_latency;
       bit decodes;
       bit emits;
       int page;
+      longint taken;
       longint ready;
       longint start;
       longint finish;
@@ -165,11 +170,12 @@ package vy_latency;
         return;
       end
 
-      // Channel page freed first, then the core
-      page = page_free[0] <= page_free[1] ? 0 : 1;
-      ready = (reads_done[n].last_beat > page_free[page] ? reads_done[n].last_beat :
-               page_free[page]) + t_conv;
-      start = ready > previous_end + 1 ? ready : previous_end + 1;
+      // Channel page freed first, then the core. The block takes the last beat from its
+      // input register t_in cycles after the port accepted it.
+      page   = page_free[0] <= page_free[1] ? 0 : 1;
+      taken  = reads_done[n].last_beat + t_in;
+      ready  = (taken > page_free[page] ? taken : page_free[page]) + t_conv;
+      start  = ready > previous_end + 1 ? ready : previous_end + 1;
       finish = start + t_head + longint'(iterations) * t_iter[profile] + t_tail[profile] - 2;
       if (emits && finish <= buffer_busy) finish = buffer_busy + 1;
       page_free[page] = finish;
@@ -202,7 +208,7 @@ package vy_latency;
         buffer_busy = seen + longint'(vy_scoreboard::expected[index].nbeats);
 
         // Figures from decodes that met no wait, and from back-to-back decodes
-        if (start == reads_done[n].last_beat + t_conv)
+        if (start == taken + t_conv)
           add_point(idle_fit[profile], iterations, seen - reads_done[n].last_beat);
         if (previous_emits && start == previous_end + 1) begin
           add_point(pair_fit[profile], iterations, seen - previous_first);
@@ -239,6 +245,7 @@ package vy_latency;
       int index;
       int page;
       longint last_beat;
+      longint taken;
       longint ready;
       longint start;
       longint finish;
@@ -261,7 +268,8 @@ package vy_latency;
       last_beat = events[read];
 
       page = page_free[0] <= page_free[1] ? 0 : 1;
-      ready = (last_beat > page_free[page] ? last_beat : page_free[page]) + t_conv;
+      taken = last_beat + t_in;
+      ready = (taken > page_free[page] ? taken : page_free[page]) + t_conv;
       start = ready > previous_end + 1 ? ready : previous_end + 1;
       finish = start + t_head + longint'(iterations) * t_iter[profile] + t_tail[profile] - 2;
       if (index >= 0 && finish <= buffer_busy) finish = buffer_busy + 1;

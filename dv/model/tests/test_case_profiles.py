@@ -45,7 +45,7 @@ def test_stall_example_rows_and_timing():
     assert [p.columns(r) for r in range(6)] == [EVEN, ODD, EVEN[::-1], ODD[::-1], EVEN, ODD]
     t = schedule.profile_timing(p)
     assert t.stalls == (24, 0, 0, 0, 0, 0) and t.t_iter == 456
-    assert t.latency(2) == 160 + 2 + 2 * 456 + 102
+    assert t.latency(2) == 1 + 160 + 2 + 2 * 456 + 102
 
 
 def test_short_first_layer_follows_a_long_layer():

@@ -30,11 +30,11 @@ def one_job():
     return config, {"j0s0": res.decisions[0]}, profile
 
 
-def trace(config, decisions, first_beat, status_outcome=0, extra=()):
+def trace(config, decisions, first_beat, status_outcome=0, extra=(), ready=("IR 10 1",)):
     t = schedule.profile_timing(load("default"))
     res = config["jobs"][0]["decodes"]["0"]
     header = 3 | EPOCH << 14
-    lines = ["START 10", "X 10 1", "IR 10 1", "OR 10 1", f"P {E0 - 80} 0 3 0 0 {EPOCH}",
+    lines = ["START 10", "X 10 1", *ready, "OR 10 1", f"P {E0 - 80} 0 3 0 0 {EPOCH}",
              f"IB {E0 - 71} {header:05x}", f"IE {E0} {header:05x} 72", f"OV {first_beat}"]
     beats = payload_beats(decisions["j0s0"][:2048])
     lines += [f"OB {first_beat + n} {b:032x}" for n, b in enumerate(beats)]
@@ -48,8 +48,9 @@ def trace(config, decisions, first_beat, status_outcome=0, extra=()):
     return lines, t.latency(res["iterations"])
 
 
-def judge(one_job, shift=0, **kwargs):
-    config, decisions, profile = one_job
+def judge(one_job, shift=0, config=None, **kwargs):
+    base, decisions, profile = one_job
+    config = config or base
     res = config["jobs"][0]["decodes"]["0"]
     latency = schedule.profile_timing(profile).latency(res["iterations"])
     lines, _ = trace(config, decisions, E0 + latency + shift, **kwargs)
@@ -78,10 +79,42 @@ def test_wrong_outcome_fails(one_job):
 def test_abort_in_decode_allows_aborted(one_job):
     config, _, profile = one_job
     t = schedule.profile_timing(profile)
-    mid = E0 + t.t_conv + t.t_head + t.t_iter // 2
+    mid = E0 + t.t_in + t.t_conv + t.t_head + t.t_iter // 2
     write = [f"AW {mid} {REG['REG_ABORT']:04x}", f"WD {mid} 00000003", f"B {mid + 2} 0"]
     model = judge(one_job, extra=write)
     if config["jobs"][0]["decodes"]["0"]["iterations"] > 1:
         assert any("allowed: ABORTED at step 0" in e for e in model.errors)
     else:
         assert model.errors == []
+
+
+def test_idle_latency_counts_the_input_register(one_job):
+    _, _, profile = one_job
+    assert schedule.profile_timing(profile).latency(1) == 265 + 288
+    assert judge(one_job, shift=-1).deviations == 1
+
+
+def test_last_beat_held_in_the_input_register(one_job):
+    # Input ready low for five cycles after the last beat: the block takes it at E0 + 6
+    held = ("IR 10 1", f"IR {E0 + 1} 0", f"IR {E0 + 6} 1")
+    model = judge(one_job, shift=5, ready=held)
+    assert model.errors == []
+    assert model.jobs[0].pages[0][0].taken_last == E0 + 6
+    assert judge(one_job, ready=held).deviations == 1
+
+
+def test_job_created_when_first_beat_is_taken(one_job):
+    model = judge(one_job, ready=("IR 10 1", f"IR {E0 - 70} 0", f"IR {E0 - 68} 1"))
+    assert model.jobs[0].created == E0 - 68
+
+
+def test_read_timer_expiry_and_freeze(one_job):
+    model = judge(one_job, ready=("IR 10 1", "IR 500 0", "IR 510 1"))
+    job = model.jobs[0]
+    # Nothing freezes the timer: Y + READ_TIMEOUT + 1
+    assert model.read_timer_expiry((100, 100), 300, job, 1) == (401, 401)
+    # Ten cycles with input ready low freeze it, either reading
+    assert model.read_timer_expiry((300, 300), 300, job, 1) == (611, 611)
+    # After the last beat of a read the input may stall with an empty input register
+    lo, hi = model.read_timer_expiry((E0 - 10, E0 - 10), 300, job, 1)
+    assert lo == E0 - 10 + 301 and hi > lo

@@ -10,8 +10,8 @@ def test_default_profile_has_no_stall():
     t = schedule.profile_timing(profiles.load("default"))
     assert t.stalls == (0, 0, 0, 0)
     assert t.t_iter == 288
-    assert t.t_tail == 102 and t.t_head == 2 and t.t_conv == 160
-    assert t.t_fixed == 264
+    assert t.t_tail == 102 and t.t_head == 2 and t.t_conv == 160 and t.t_in == 1
+    assert t.t_fixed == 265
 
 
 def test_split_profile_stalls():
@@ -61,10 +61,11 @@ def test_stall_is_minimal_for_one_row():
 def test_idle_latency_default():
     t = schedule.profile_timing(profiles.load("default"))
     for iters in range(1, 11):
-        assert t.latency(iters) == 264 + 288 * iters
+        assert t.latency(iters) == 265 + 288 * iters
         out = schedule.timeline([dict(e=1000, timing=t, iterations=iters, beats=65)])
-        assert out[0].s - out[0].e == 160
-        assert out[0].first_beat - out[0].e == 264 + 288 * iters
+        assert out[0].r - out[0].e == 161
+        assert out[0].s - out[0].e == 161
+        assert out[0].first_beat - out[0].e == 265 + 288 * iters
     assert t.decode_cycles(10) == 2983
 
 
@@ -86,4 +87,16 @@ def test_timeline_page_reuse_when_idle():
     reads = [dict(e=0, timing=t, iterations=1, beats=65), dict(e=5000, timing=t, iterations=2, beats=65)]
     out = schedule.timeline(reads)
     assert out[1].page == 1
-    assert out[1].s == 5160
+    assert out[1].s == 5161
+
+
+def test_input_register_against_a_busy_page():
+    # Both pages busy: the third read is converted into page 0, freed at Y_free. Its
+    # last beat is taken T_in after the port accepts it, so E = Y_free - 1 meets Y_free
+    # exactly and E = Y_free is one cycle late.
+    t = schedule.profile_timing(profiles.load("default"))
+    first = [dict(e=0, timing=t, iterations=1, beats=65), dict(e=100, timing=t, iterations=1, beats=65)]
+    y_free = schedule.timeline(first)[0].y
+    for e, r in ((y_free - 2, y_free + 160), (y_free - 1, y_free + 160), (y_free, y_free + 161)):
+        out = schedule.timeline(first + [dict(e=e, timing=t, iterations=1, beats=65)])
+        assert out[2].page == 0 and out[2].r == r

@@ -47,7 +47,7 @@ def test_setup_file(smoke):
 
 
 def test_timing_file(smoke):
-    assert (smoke / "timing.txt").read_text() == "PROFILE 0 288 2 102 160 32\n"
+    assert (smoke / "timing.txt").read_text() == "PROFILE 0 288 2 102 1 160 32\n"
 
 
 def test_reads_and_packets(smoke):

@@ -1,6 +1,10 @@
 """Job-flow model: replays a port trace of the block and judges every job against
 the interface and the schedule of the specification.
 
+Every beat event (job creation, the end of a read) falls in the cycle in which the
+block takes the beat from its input register. The trace shows that cycle as the first
+one after the port accepted the beat in which input ready is high.
+
 Times are intervals (lo, hi) of cycles. A time is exact when nothing that the
 specification leaves open (the cycle in which a register write takes effect, where an
 abort falls against an iteration end, a channel page freed by an abort) lies behind it.
@@ -24,6 +28,9 @@ NEVER = 1 << 60
 
 # Slack of a timer expiry against the cycle count, either way
 TIMER_SLACK = 2
+
+# A timer expires in the cycle after it has counted its limit
+EXPIRY = 1
 
 COUNTERS = ["page_drop", "rsp_drop", "rsp_late", "decode", "proto_err", "timeout"]
 
@@ -58,11 +65,20 @@ def status_fields(word):
 
 @dataclass
 class Page:
+    """A page as the port accepted it (first, last) and as the block took its first
+    and last beats from the input register (taken_first, taken_last)."""
+
     first: int
     last: int
     beats: int
     hdr: dict
     job: int
+    taken_first: int = None
+    taken_last: int = None
+
+    @property
+    def span(self):
+        return (self.first, self.taken_last)
 
 
 @dataclass
@@ -218,6 +234,7 @@ class FlowModel:
             self.error("trace has no END line, the run did not finish")
         self.ready_prefix(self.in_ready, "in")
         self.ready_prefix(self.out_ready, "out")
+        self.take_pages()
 
     def ready_prefix(self, changes, name):
         """Level of a ready signal per cycle, as a prefix count of high cycles."""
@@ -225,7 +242,25 @@ class FlowModel:
         level = np.zeros(last + 2, dtype=np.int8)
         for (cycle, value), nxt in zip(changes, changes[1:] + [(last + 1, None)]):
             level[cycle:nxt[0]] = value
+        setattr(self, f"{name}_level", level)
         setattr(self, f"{name}_high", np.concatenate([[0], np.cumsum(level)]))
+
+    def take_pages(self):
+        """A beat waits in the input register until the first cycle in which input
+        ready is high, because with the register full, ready is high exactly when its
+        beat is taken."""
+        level = self.in_level
+        cycles = np.arange(len(level))
+        self.next_ready = np.minimum.accumulate(np.where(level == 1, cycles, NEVER)[::-1])[::-1]
+        for page in self.pages:
+            page.taken_first = self.taken(page.first)
+            page.taken_last = self.taken(page.last)
+
+    def taken(self, accepted):
+        after = accepted + schedule.T_IN
+        if after >= len(self.next_ready) or self.next_ready[after] == NEVER:
+            return after
+        return int(self.next_ready[after])
 
     def high_cycles(self, name, lo, hi):
         prefix = getattr(self, f"{name}_high")
@@ -268,7 +303,7 @@ class FlowModel:
         self.jobs = []
         live = {}
         packets = sorted(self.packets, key=lambda p: p.accepted)
-        events = [(p.first, 0, p) for p in self.pages] + [(p.accepted, 1, p) for p in packets]
+        events = [(p.taken_first, 0, p) for p in self.pages] + [(p.accepted, 1, p) for p in packets]
         events += [(r, 2, None) for r in self.resets]
         self.stale_pages = []
         for cycle, kind, item in sorted(events, key=lambda e: (e[0], e[1])):
@@ -286,29 +321,29 @@ class FlowModel:
                 continue
             page = item
             hdr = page.hdr
-            epoch = self.epoch_at(page.first)
+            epoch = self.epoch_at(page.taken_first)
             if hdr["epoch"] != epoch:
-                self.counters["page_drop"].add((page.first, page.last))
+                self.counters["page_drop"].add(page.span)
                 self.stale_pages.append(page)
                 continue
             if hdr["step"] != 0:
                 job = live.get(hdr["tag"])
                 if job is None:
-                    self.counters["page_drop"].add((page.first, page.last))
+                    self.counters["page_drop"].add(page.span)
                     continue
                 job.pages.setdefault(hdr["step"], []).append(page)
                 continue
             if hdr["tag"] in live:
-                self.counters["proto_err"].add((page.first, page.last))
-                self.counters["page_drop"].add((page.first, page.last), maybe=True)
+                self.counters["proto_err"].add(page.span)
+                self.counters["page_drop"].add(page.span, maybe=True)
                 self.notes.append(f"step-0 page for live tag {hdr['tag']} at cycle {page.first}")
                 continue
             if page.job is None or page.job < 0 or page.job >= len(plan):
                 self.error(f"step-0 page at cycle {page.first} has no job of the plan")
                 continue
             p = plan[page.job]
-            job = Job(page.job, hdr["tag"], hdr["profile"], hdr["last_step"], page.first, epoch,
-                      self.era_of(page.first))
+            job = Job(page.job, hdr["tag"], hdr["profile"], hdr["last_step"], page.taken_first, epoch,
+                      self.era_of(page.taken_first))
             if (p["tag"], p["slot"], p["last_step"]) != (job.tag, job.slot, job.last_step):
                 self.error(f"page header at cycle {page.first} does not match job {page.job} of the plan")
             job.pages[0] = [page]
@@ -419,7 +454,7 @@ class FlowModel:
             page = job.pages[0][0]
             if page.beats != 72:
                 self.error(f"job {job.plan}: step-0 page of {page.beats} beats accepted")
-            heapq.heappush(queue, (page.last, job.plan, 0, id(job), job))
+            heapq.heappush(queue, (page.taken_last, job.plan, 0, id(job), job))
         while queue:
             e, _, step, _, job = heapq.heappop(queue)
             after = job.created if step == 0 else job.queued[step][0]
@@ -560,7 +595,7 @@ class FlowModel:
                     self.deviations += 1
                     self.error(f"job {job.plan} (tag {job.tag}) step {step}: first output beat at cycle "
                                f"{packet.presented}, the formula gives {natural[0] + 2} (deviation "
-                               f"{seen_y - natural[0]}), last input beat {e}, decode start {start[0]}, "
+                               f"{seen_y - natural[0]}), last beat taken at {e}, decode start {start[0]}, "
                                f"{res['iterations']} iterations")
             y = (natural[0], max(natural[0], seen_y))
             self.pending.append((max(natural[1], (previous or -NEVER) + 1), packet.presented, job))
@@ -576,13 +611,13 @@ class FlowModel:
         count = PAGES[step]
         pages = job.pages.get(step, [])
         seen = job.packet.status if job.packet else None
-        complete = pages[count - 1].last if len(pages) >= count else None
+        complete = pages[count - 1].taken_last if len(pages) >= count else None
         for k, page in enumerate(pages[:count]):
             if page.hdr["strobe"] != k or page.beats != 72:
                 self.error(f"job {job.plan}: page {k} of the step-{step} read is strobe "
                            f"{page.hdr['strobe']} with {page.beats} beats")
         for extra in pages[count:]:
-            self.counters["page_drop"].add((extra.first, extra.last))
+            self.counters["page_drop"].add(extra.span)
         if job.requests.get(step) is None and pages:
             self.error(f"job {job.plan}: step-{step} pages accepted without a read request")
 
@@ -592,7 +627,7 @@ class FlowModel:
             if s == step and rsp["error"]:
                 ends.append(((rsp["cycle"], rsp["cycle"]), READ_ERROR))
         if self.cfg.get("wait_limit"):
-            ends.append((shift(queued, self.cfg["wait_limit"]), TIMEOUT))
+            ends.append((shift(queued, self.cfg["wait_limit"] + EXPIRY), TIMEOUT))
         if self.cfg.get("read_timeout"):
             ends.append((self.read_timer_expiry(queued, self.cfg["read_timeout"], job, step), TIMEOUT))
         ends.sort(key=lambda x: x[0])
@@ -620,10 +655,10 @@ class FlowModel:
         window = hull(*chosen) if chosen else (NEVER, NEVER)
         job.end_window = window
         for page in pages[:count]:
-            if page.first > window[1]:
-                self.counters["page_drop"].add((page.first, page.last))
-            elif page.last >= window[0]:
-                self.counters["page_drop"].add((page.first, page.last), maybe=True)
+            if page.taken_first > window[1]:
+                self.counters["page_drop"].add(page.span)
+            elif page.taken_last >= window[0]:
+                self.counters["page_drop"].add(page.span, maybe=True)
         if complete is not None:
             self.late_responses(job, step, complete, maybe=True)
         return None
@@ -634,25 +669,36 @@ class FlowModel:
                 self.counters["rsp_late"].add((rsp["cycle"], rsp["cycle"]), maybe=maybe)
 
     def read_timer_expiry(self, queued, limit, job, step):
-        """READ_TIMEOUT counts cycles with the input ready and no page of another read
-        on it. The second condition is read both ways, so the expiry is an interval."""
-        def expiry(start, exclude_pages):
-            count = 0
-            cycle = start
-            busy = set()
-            if exclude_pages:
+        """READ_TIMEOUT counts the cycles from Y + 1 in which the input does not stall
+        and carries no page of another read, and expires in the cycle after the last one
+        it needs. With a beat in the input register a stall shows as input ready low.
+        With the register empty it cannot be seen, so after the last beat of a read we
+        take the input as possibly stalled up to the next accepted beat. The earliest
+        expiry counts every cycle with input ready high, the latest also leaves out
+        those possible stalls and the pages of other reads."""
+        last = len(self.in_level)
+        if not hasattr(self, "quiet"):
+            self.quiet = np.zeros(last, dtype=bool)
+            firsts = sorted(page.first for page in self.pages)
+            for page in self.pages:
+                if page.beats != 72 or page.hdr["strobe"] != PAGES.get(page.hdr["step"], 0) - 1:
+                    continue
+                following = next((f for f in firsts if f > page.last), last - 1)
+                self.quiet[page.taken_last + 1:following + 1] = True
+
+        def expiry(start, strict):
+            counted = self.in_level[start:].astype(bool)
+            if strict:
+                counted &= ~self.quiet[start:]
                 for page in self.pages:
-                    if page.last >= start and (page.hdr["tag"], page.hdr["step"]) != (job.tag, step):
-                        busy.update(range(max(page.first, start), page.last + 1))
-            end = self.end or start + limit * 4
-            while cycle < end:
-                if self.high_cycles("in", cycle, cycle + 1) and cycle not in busy:
-                    count += 1
-                    if count >= limit:
-                        return cycle
-                cycle += 1
-            return NEVER
-        return (expiry(queued[0], False), expiry(queued[1], True))
+                    if page.taken_last >= start and (page.hdr["tag"], page.hdr["step"]) != (job.tag, step):
+                        counted[max(page.first - start, 0):page.taken_last + 1 - start] = False
+            total = np.cumsum(counted)
+            if len(total) == 0 or total[-1] < limit:
+                return NEVER
+            return start + int(np.searchsorted(total, limit)) + EXPIRY
+
+        return (expiry(queued[0] + 1, False), expiry(queued[1] + 1, True))
 
     # Checks
 
@@ -912,7 +958,7 @@ class FlowModel:
             first_beat = min((p.first for p in self.pages if p.first >= end), default=None)
             opened = max(enable["aw"], enable["w"]) if enable else NEVER
             if first_beat is not None and first_beat < opened:
-                self.error(f"input beat taken at cycle {first_beat} after reset, before CTRL.enable "
+                self.error(f"input beat accepted at cycle {first_beat} after reset, before CTRL.enable "
                            f"was written (cycle {opened})")
             first_read = next((r for r in self.reads if r["ar"] == end), None)
             if first_read and first_read["addr"] == self.reg["REG_CTRL"] and first_read["data"] != 0:

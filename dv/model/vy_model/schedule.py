@@ -5,6 +5,7 @@ from dataclasses import dataclass
 D = 28
 T_HEAD = 2
 T_TAIL_BASE = 30
+T_IN = 1
 T_CONV = 160
 BEATS_PER_PAGE = 72
 CONV_CYCLES = 144
@@ -68,18 +69,24 @@ class Timing:
     t_conv: int
     k_cols: int
     stalls: tuple
+    t_in: int = T_IN
 
     @property
     def t_fixed(self):
-        return self.t_conv + self.t_head + self.t_tail
+        return self.t_in + self.t_conv + self.t_head + self.t_tail
 
     def latency(self, iterations):
-        """First output beat after the last input beat of an idle block."""
-        return self.t_conv + self.t_head + iterations * self.t_iter + self.t_tail
+        """First output beat after the last accepted input beat of an idle block."""
+        return self.t_fixed + iterations * self.t_iter
 
     def decode_cycles(self, iterations):
         """Y + 1 - s of one decode."""
         return self.t_head + iterations * self.t_iter + self.t_tail - 1
+
+    def line(self, slot):
+        """The profile's line of timing.txt."""
+        return (f"PROFILE {slot} {self.t_iter} {self.t_head} {self.t_tail} {self.t_in} {self.t_conv} "
+                f"{self.k_cols}")
 
 
 def profile_timing(profile, d=D):
@@ -92,6 +99,7 @@ def profile_timing(profile, d=D):
         t_conv=T_CONV,
         k_cols=profile.k,
         stalls=tuple(s),
+        t_in=T_IN,
     )
 
 
@@ -108,10 +116,10 @@ class DecodeTimes:
 def timeline(reads, pages=2):
     """Decode timeline of reads given in decode order.
 
-    Every read is a dict with e (cycle of its last accepted beat), timing (a Timing),
-    iterations and beats (payload plus status beats of its packet). The output is
-    assumed ready in every cycle, so a packet occupies the output buffer from its end
-    decision until its last beat has left.
+    Every read is a dict with e (cycle in which the port accepts its last beat),
+    timing (a Timing), iterations and beats (payload plus status beats of its packet).
+    The output is assumed ready in every cycle, so a packet occupies the output buffer
+    from its end decision until its last beat has left.
     """
     page_free = [None] * pages
     y_prev = None
@@ -120,9 +128,9 @@ def timeline(reads, pages=2):
     for rd in reads:
         page = min(range(pages), key=lambda p: (NEG_INF if page_free[p] is None else page_free[p], p))
         held = NEG_INF if page_free[page] is None else page_free[page]
-        r = max(rd["e"], held) + T_CONV
-        s = r if y_prev is None else max(r, y_prev + 1)
         timing = rd["timing"]
+        r = max(rd["e"] + timing.t_in, held) + timing.t_conv
+        s = r if y_prev is None else max(r, y_prev + 1)
         y = s + timing.t_head + rd["iterations"] * timing.t_iter + timing.t_tail - 2
         if out_free is not None and y < out_free:
             y = out_free
@@ -139,8 +147,8 @@ def estimate_traffic(reads, pages=2):
 
     Every read is a dict with gap, timing, iterations and beats. The input is assumed
     to stall after each read until its conversion has read the strobe-count memory,
-    which is what s_axis_tready_o does, plus a few cycles of handshake slack. The
-    result is for planning simulation time and is not checked against the RTL.
+    plus a few cycles of handshake slack. The result is for planning simulation time
+    and is not checked against the RTL.
     """
     slack = 4
     page_free = [None] * pages
@@ -153,7 +161,7 @@ def estimate_traffic(reads, pages=2):
         e = start + BEATS_PER_PAGE - 1
         page = min(range(pages), key=lambda p: (NEG_INF if page_free[p] is None else page_free[p], p))
         held = NEG_INF if page_free[page] is None else page_free[page]
-        conv_start = max(e, held)
+        conv_start = max(e + T_IN, held)
         ready_at = conv_start + CONV_CYCLES + slack
         r = conv_start + T_CONV
         s = r if y_prev is None else max(r, y_prev + 1)

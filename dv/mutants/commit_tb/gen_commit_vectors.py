@@ -89,7 +89,8 @@ def expected(rows, m, degrees):
     columns = [[c for c, _, _ in row[:degrees[r]]] for r, row in enumerate(rows)]
     stalls = schedule.stalls(columns)
     t_iter = schedule.t_iter(columns)
-    t_fixed = schedule.T_CONV + schedule.T_HEAD + schedule.T_TAIL_BASE + 4 * degrees[m - 1]
+    t_fixed = (schedule.T_IN + schedule.T_CONV + schedule.T_HEAD + schedule.T_TAIL_BASE
+               + 4 * degrees[m - 1])
     return code, stalls, t_iter, t_fixed
 
 
