@@ -216,7 +216,7 @@ The generator writes four files for the testbench:
   the LLR tables, ``CTRL.epoch`` and last ``CTRL.enable``.
 
 ``timing.txt``
-  ``PROFILE slot t_iter t_head t_tail t_conv k_cols`` for every loaded profile.
+  ``PROFILE slot t_iter t_head t_tail t_in t_conv k_cols`` for every loaded profile.
 
 ``reads.txt``
   One block per read, in the order the controller sends them. The block starts with
@@ -241,11 +241,13 @@ the vector files for people and is not read by the testbench.
 Latency check
 -------------
 
-``schedule.timeline`` turns the cycle E of every read's last accepted beat into R, s, Y
-and the first-beat cycle of its packet, with two channel pages, conversion into the
-page freed first and the output always ready. ``check_latency.py`` applies it to a
-simulation log that has a line ``LAT E <tag> <cycle>`` for the last accepted beat of
-every read and ``LAT F <tag> <cycle>`` for the first beat of every packet::
+``schedule.timeline`` turns the cycle E in which the port accepts the last beat of
+every read into R, s, Y and the first-beat cycle of its packet, with two channel pages,
+conversion into the page freed first and the output always ready. R is counted from
+E + T_in, the cycle in which the block takes that beat from its input register.
+``check_latency.py`` applies the timeline to a simulation log that has a line
+``LAT E <tag> <cycle>`` for the last accepted beat of every read and
+``LAT F <tag> <cycle>`` for the first beat of every packet::
 
     python3 dv/model/check_latency.py --vectors build/vectors/latency --log build/latency.log
 
@@ -320,7 +322,10 @@ decoder must agree bit for bit on noisy codewords of both profiles, with tied ta
 and gammas of 0, with a saturating table (31, -32) and gamma_ch 40, and on a step-1
 read. Two more tests check that a codeword decodes the same alone or in a batch with
 others that stop at other iterations, and that the batched syndrome agrees with H
-times c computed by galois.
+times c computed by galois. The schedule tests pin the idle latency and a read whose
+last beat meets the end decision that frees its channel page, and the job-flow tests
+replay short port traces in which a beat waits in the input register and a read
+timer is frozen.
 
 Accuracy
 --------

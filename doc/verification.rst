@@ -238,7 +238,10 @@ timer expiry within two cycles of the last     TIMEOUT, or the read completes
 page
 ``READ_TIMEOUT`` near its limit                the frozen cycles are counted both with and
                                                without the cycles that carry another
-                                               read's page
+                                               read's page, and with and without the
+                                               cycles from the last beat of a read to the
+                                               next accepted beat, where a stall with an
+                                               empty input register shows no low ready
 page in flight when its job is aborted         dropped or not (``CNT_PAGE_DROP`` is checked
                                                as a range)
 error response in the cycle of the last page   READ_ERROR, or the read completes
@@ -269,22 +272,26 @@ traffic and a second reset epoch.
 The ``race_*`` cases hit the rows of the table of simultaneous requests in
 ``interface.rst`` in their exact cycle, counted as in its table of event cycles. A
 register write executes in the cycle after its acceptance (the later of its AW and W
-handshakes), so a profile write that meets a job creation is accepted one cycle before
-the first beat of the page, and an ``ABORT`` write whose mark meets an end decision Y is
-accepted at Y - 2. A read timer expires at Y + ``READ_TIMEOUT`` + 1 when nothing freezes
-it. Y comes from the decode timing of ``specification.rst`` (``Y = E + T_conv + T_head +
-I T_iter + T_tail - 2`` on an idle block). Every case checks with a ``CYCLE`` line that the
-aimed transfer fell in the intended cycle, and where the document gives the cycles on
-either side of a rule another outcome, the case runs those cycles too.
+handshakes), and the block creates a job T_in = 1 cycle after the port accepts the
+first beat of its page. So a profile write that meets a job creation is accepted in
+the same cycle as that first beat, and an ``ABORT`` write whose mark meets an end
+decision Y is accepted at Y - 2. A read timer expires at Y + ``READ_TIMEOUT`` + 1 when
+nothing freezes it. Y comes from the decode timing of ``specification.rst``
+(``Y = E + T_in + T_conv + T_head + I T_iter + T_tail - 2`` on an idle block, with E
+the cycle in which the port accepts the last beat of the read). Every case checks with
+a ``CYCLE`` line that the aimed transfer fell in the intended cycle, and where the
+document gives the cycles on either side of a rule another outcome, the case runs
+those cycles too.
 
 Two read timers of jobs whose end decisions are one decode apart only reach their limit
 together when the older one is frozen for the whole gap. ``race_timer_together`` and
 ``race_counter`` therefore disable the input (``CTRL.enable`` low) from before the first
 end decision until after the second. Both timers then count from the cycle in which
-``s_axis_tready_o`` rises again, which the testbench takes from the port. The event
-table gives no start cycle for the ``WAIT_LIMIT`` interval of a step-0 job, so the
-``WAIT_LIMIT`` part of ``race_counter`` moves the job creation over four cycles and
-checks the count only.
+``s_axis_tready_o`` rises again, which the testbench takes from the port. The input
+register is empty at that point, so the stall and the low ready end in the same cycle.
+The event table gives no start cycle for the ``WAIT_LIMIT`` interval of a step-0 job,
+so the ``WAIT_LIMIT`` part of ``race_counter`` moves the job creation over four cycles
+and checks the count only.
 
 Known failures
 --------------
