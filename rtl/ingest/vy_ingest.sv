@@ -1,9 +1,10 @@
-// Page intake and channel-list conversion. Strobe pages are checked against the
-// job state and accumulated into a strobe-count memory that holds one count per
-// codeword bit. When a read is complete and a channel page is free, the counts
-// are mapped through the step's LLR table and the best six candidates of every
-// symbol are written to the page, 16 symbols per cycle, after which the page is
-// pushed to the ready queue exactly TConv - 1 cycles after the conversion start.
+// Page intake and channel-list conversion. Strobe pages pass an input register
+// and are then checked against the job state and accumulated into a strobe-count
+// memory that holds one count per codeword bit. When a read is complete and a
+// channel page is free, the counts are mapped through the step's LLR table and the
+// best six candidates of every symbol are written to the page, 16 symbols per
+// cycle, after which the page is pushed to the ready queue exactly TConv - 1 cycles
+// after the conversion start.
 module vy_ingest
   import vy_pkg::*;
 (
@@ -83,6 +84,14 @@ module vy_ingest
     logic [PageAw-1:0] addr;
   } token_t;
 
+  // Input register
+  logic                                in_valid_q;
+  logic      [   AxisW-1:0]            in_data_q;
+  logic                                in_last_q;
+  page_hdr_t                           in_user_q;
+  logic                                in_ready;
+  logic                                in_accept;
+
   page_hdr_t                           hdr;
   logic                                hs;
   logic                                first;
@@ -124,9 +133,33 @@ module vy_ingest
   logic                                held_abort;
   logic                                switch_hold;
 
-  assign hdr = s_axis_tuser_i;
+  // Input register. TUSER and TDATA feed nothing else, which keeps the port off the
+  // header decode paths.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_last_q  <= 1'b0;
+      in_user_q  <= '0;
+    end else if (s_axis_tready_o) begin
+      in_valid_q <= s_axis_tvalid_i;
+      if (s_axis_tvalid_i) begin
+        in_last_q <= s_axis_tlast_i;
+        in_user_q <= s_axis_tuser_i;
+      end
+    end
+  end
+
+  assign in_accept = s_axis_tvalid_i && s_axis_tready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (in_accept) begin
+      in_data_q <= s_axis_tdata_i;
+    end
+  end
+
+  assign hdr = in_user_q;
   assign first = !page_active_q;
-  assign hs = s_axis_tvalid_i && s_axis_tready_o;
+  assign hs = in_valid_q && in_ready;
 
   assign held_abort = held_q && job_abort_i[held_tag_q];
   assign rd_abort = rd_active_q && job_abort_i[rd_tag_q] && !held_abort;
@@ -134,13 +167,14 @@ module vy_ingest
   assign rd_live = rd_active_q && !job_abort_i[rd_tag_q];
 
   // A page of another read ends the incomplete one first, the new page waits a cycle
-  assign switch_hold = cfg_i.enable && rd_live && first && s_axis_tvalid_i &&
+  assign switch_hold = cfg_i.enable && rd_live && first && in_valid_q &&
       ((hdr.tag != rd_tag_q) || (hdr.step != rd_step_q));
 
   // The input also pauses for the cycle in which a loading read is discarded
-  assign s_axis_tready_o = cfg_i.enable && !mem_full_q && !switch_hold &&
+  assign in_ready = cfg_i.enable && !mem_full_q && !switch_hold &&
       !(rd_active_q && job_abort_i[rd_tag_q]);
-  assign in_stall_o = !s_axis_tready_o;
+  assign in_stall_o = !in_ready;
+  assign s_axis_tready_o = cfg_i.enable && (!in_valid_q || in_ready);
 
   // Beat classification
   typedef enum logic [1:0] {
@@ -219,7 +253,7 @@ module vy_ingest
       end else begin
         beat_kind = BeatLoad;
       end
-    end else if (hs && page_long_q && rd_live && s_axis_tlast_i) begin
+    end else if (hs && page_long_q && rd_live && in_last_q) begin
       beat_kind        = BeatError;
       ev_o.tag         = rd_tag_q;
       ev_o.input_error = 1'b1;
@@ -231,14 +265,14 @@ module vy_ingest
     load_write  = 1'b0;
     long_start  = 1'b0;
     if (beat_kind == BeatLoad) begin
-      if (s_axis_tlast_i && (beat_idx != BeatLast)) begin
+      if (in_last_q && (beat_idx != BeatLast)) begin
         beat_kind        = BeatError;
         ev_o.input_error = 1'b1;
         ev_o.read_start  = 1'b0;
         new_read         = 1'b0;
       end else begin
         load_write = 1'b1;
-        if (s_axis_tlast_i) begin
+        if (in_last_q) begin
           if (beat_strobe == last_strobe(rd_step_q)) begin
             read_done      = 1'b1;
             ev_o.read_done = 1'b1;
@@ -270,15 +304,15 @@ module vy_ingest
       rd_next_q     <= '0;
     end else begin
       if (hs) begin
-        page_active_q <= !s_axis_tlast_i;
+        page_active_q <= !in_last_q;
         if (first) begin
           page_hdr_q <= hdr;
           beat_q     <= 1;
         end else if (beat_q != '1) begin
           beat_q <= beat_q + 1'b1;
         end
-        page_load_q <= (beat_kind == BeatLoad) && !s_axis_tlast_i && !long_start;
-        page_long_q <= (page_long_q || long_start) && !s_axis_tlast_i;
+        page_load_q <= (beat_kind == BeatLoad) && !in_last_q && !long_start;
+        page_long_q <= (page_long_q || long_start) && !in_last_q;
       end
 
       if (new_read) begin
@@ -335,7 +369,7 @@ module vy_ingest
     if (load_write) begin
       cm_waddr_q <= MemAw'(beat_idx);
       cm_clear_q <= (beat_strobe == '0);
-      cm_bits_q  <= s_axis_tdata_i;
+      cm_bits_q  <= in_data_q;
     end
   end
 
@@ -567,8 +601,26 @@ module vy_ingest
   assign rdy_o.step      = held_step_q;
   assign rdy_o.last_step = (held_step_q == job_last_q[held_tag_q]);
 
-  // Input side
+  // Input register
+  page_hdr_t           hdr_port;
+  logic      [AxisW:0] beat_port;
+  logic      [AxisW:0] in_beat;
+
+  assign hdr_port  = s_axis_tuser_i;
+  assign beat_port = {s_axis_tlast_i, s_axis_tdata_i};
+  assign in_beat   = {in_last_q, in_data_q};
+
   `VY_ASSERT(a_ready_in_reset_low, !cfg_i.enable |-> !s_axis_tready_o)
+  `VY_ASSERT(a_ready_low_during_reset, !rst_ni |-> !s_axis_tready_o, clk_i, 1'b1)
+  `VY_PROVE(a_no_take_while_disabled, cfg_i.enable || !hs)
+  `VY_PROVE(a_waiting_beat_blocks_port, !in_valid_q || hs || !s_axis_tready_o)
+  `VY_ASSERT(a_accepted_beat_loaded, in_accept |=> in_valid_q && (in_user_q == $past(hdr_port)))
+  `VY_ASSERT(a_accepted_data_loaded, in_accept |=> (in_beat == $past(beat_port)))
+  `VY_ASSERT(a_waiting_beat_held, in_valid_q && !hs |=> in_valid_q && $stable(in_beat))
+  `VY_ASSERT(a_waiting_header_held, in_valid_q && !hs |=> $stable(in_user_q))
+  `VY_ASSERT(a_taken_beat_once, hs && !in_accept |=> !in_valid_q)
+
+  // Input side
   `VY_ASSERT(a_one_ram_reader, !(cm_rmw_re && conv_re))
   `VY_ASSERT(a_no_load_while_full, load_write |-> !mem_full_q)
   `VY_ASSERT(a_no_timeout_at_done, read_done |-> !(timeout_i && timeout_tag_i == ev_o.tag))

@@ -86,6 +86,7 @@ package vy_pkg;
   localparam int unsigned LatSynd = 11;  // retire event of the last edge to the syndrome result
   localparam int unsigned THead = 2;
   localparam int unsigned TTailBase = 30;  // T_tail = 4 * d_last + TTailBase
+  localparam int unsigned TIn = 1;  // port acceptance to the input register's beat taken
   localparam int unsigned TConv = 160;
   localparam int unsigned ConvCycles = PageWords;
 

@@ -591,8 +591,9 @@ module vy_sched_commit
       if (state_d == CmDone) begin
         timing_q <= '0;
         if (err_d == CommitOk) begin
-          timing_q.t_iter  <= t_iter_q;
-          timing_q.t_fixed <= TimeW'(TConv + THead + TTailBase) + (TimeW'(deg_q[last_row]) << 2);
+          timing_q.t_iter <= t_iter_q;
+          timing_q.t_fixed <= TimeW'(TIn + TConv + THead + TTailBase) +
+              (TimeW'(deg_q[last_row]) << 2);
         end
       end
     end
