@@ -120,6 +120,30 @@ from the first-touch reads of iteration 1. At the end decision the copy of the f
 iteration moves to the output buffer, which streams 2K payload beats and then the
 status beat.
 
+Input
+-----
+
+``vy_ingest`` puts every beat of ``s_axis`` into an input register before it looks
+at it. The header checks, job events and strobe-count writes work on the register's
+beat exactly as they would on a port beat, only one cycle later (T_in). TUSER and
+TDATA reach nothing but that register, which keeps the header decode and the job
+creation in ``vy_rrc`` and ``vy_regs`` out of the port's timing paths.
+
+The block takes the waiting beat unless the input stalls. It stalls while it is
+disabled, while the strobe-count memory is full (``mem_full_q``), in the cycle that
+ends an incomplete read for a page of another read (``switch_hold``), and in the
+cycle in which a loading read is discarded. ``s_axis_tready_o`` is high when the
+block is enabled and the register is empty or is being taken, so it depends on the
+stall of the current cycle but not on the port's own TVALID or TUSER. ``in_stall_o``
+is the stall itself, whether or not a beat waits, and freezes the read timers in
+``vy_rrc``. A beat left in the register when the block is disabled is taken after it
+is enabled again, and reset clears it.
+
+For example, if the last beat of a read is accepted in cycle E, the block takes it
+in E + 1, ends the read there and sets ``mem_full_q``. A beat that is valid in E + 1
+is still accepted and waits in the register, and TREADY then stays low until the
+conversion has read the whole memory.
+
 Jobs
 ----
 
