@@ -194,7 +194,15 @@ endtask
 task automatic run_flow();
   vy_flow_pkg::open_trace();
   vy_flow_pkg::note($sformatf("START %0d", cycle));
-  flow_ctrl_addr = vy_flow_pkg::get_knob("reg_ctrl", -1);
+
+  // Starting levels of both ready signals. The change detector alone can miss them,
+  // because its previous value starts as a random 0 or 1 in Verilator.
+  vy_flow_pkg::note($sformatf("IR %0d %0d", cycle, s_axis_tready));
+  vy_flow_pkg::note($sformatf("OR %0d %0d", cycle, m_axis_tready));
+  flow_in_ready_q  = s_axis_tready;
+  flow_out_ready_q = m_axis_tready;
+
+  flow_ctrl_addr   = vy_flow_pkg::get_knob("reg_ctrl", -1);
   foreach (vy_flow_pkg::knob[name])
     if (name.substr(0, 8) == "readback_") flow_readback_addrs.push_back(vy_flow_pkg::knob[name]);
   if (flow_ctrl_addr > 16'hffff || flow_readback_addrs.size() == 0)

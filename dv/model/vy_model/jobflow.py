@@ -237,9 +237,11 @@ class FlowModel:
         self.take_pages()
 
     def ready_prefix(self, changes, name):
-        """Level of a ready signal per cycle, as a prefix count of high cycles."""
+        """Level of a ready signal per cycle, as a prefix count of high cycles. Before
+        the first change the level is the opposite of that change, and a signal that
+        never changes is taken as high."""
         last = self.end or (changes[-1][0] + 1 if changes else 1)
-        level = np.zeros(last + 2, dtype=np.int8)
+        level = np.full(last + 2, 1 - changes[0][1] if changes else 1, dtype=np.int8)
         for (cycle, value), nxt in zip(changes, changes[1:] + [(last + 1, None)]):
             level[cycle:nxt[0]] = value
         setattr(self, f"{name}_level", level)
