@@ -89,7 +89,7 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 | default-profile iteration time | at most 352 cycles | 288 cycles (no stalls) | `make test` |
 | worn-profile iteration time | none | 432 cycles (no stalls) | `make test` |
 | back-to-back throughput, default profile at 10 iterations | at least 0.9 Gb/s | 1.17 Gb/s (2,983 cycles per codeword) | `make test` |
-| idle latency, default profile | formula | 264 + 288 I cycles | `make test` |
+| idle latency, default profile | formula | 265 + 288 I cycles | `make test` |
 | packets bit-exact against the model | all | all packets of every case | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2 | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
 | line and branch coverage of the RTL | 90 % each | lines 99.4 % (99.7 % with the four listed waivers), branches 97.8 % (98.9 %) | `make coverage` |
