@@ -425,6 +425,12 @@ packet, with no assertion in the RTL yet), and the latency
 follows the formula (checked on every packet by the testbench). Handshakes, FIFOs and
 the stream order of ``vy_sched`` carry their own assertions.
 
+The testbench checks the input ready rule in every case. A low ``s_axis_tready_o``
+means a beat waits in the input register, so while the block is enabled ready may
+fall only in the cycle after an accepted beat, and it must be low while
+``CTRL.enable`` is low. The testbench follows the ``CTRL`` writes on the bus and gives
+a write three cycles to reach ready.
+
 Formal proofs
 -------------
 

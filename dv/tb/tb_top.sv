@@ -151,7 +151,10 @@ module tb_top;
       .rresp_i  (axil_rresp)
   );
 
-  vy_cover u_cover (.clk_i(clk), .rst_ni(rst_n));
+  vy_cover u_cover (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
 
   // Setup sequence. Lines are "W addr data [resp]", "R addr data mask [resp]" and
   // "P addr data mask", a read repeated until the masked value matches. Addresses and
@@ -268,6 +271,56 @@ module tb_top;
     if (axil_rvalid && axil_rready) r_cycle = cycle;
     if (s_axis_tready === 1'b1 && !tready_seen) tready_rise = cycle;
     tready_seen = s_axis_tready === 1'b1;
+  end
+
+  // Input ready. A low s_axis_tready_o means a beat waits in the input register, so
+  // while the block is enabled ready only falls in the cycle after a beat was accepted.
+  // CTRL is watched on the bus, and its write takes up to three cycles to reach ready.
+  localparam logic [AxilAw-1:0] CtrlAddr = AxilAw'('h004);
+  localparam longint CtrlSettle = 3;
+  bit in_accepted_q = 1'b0;
+  bit in_ready_q = 1'b0;
+  bit ctrl_enable = 1'b0;
+  longint ctrl_written = -1;
+  bit aw_held = 1'b0;
+  bit w_held = 1'b0;
+  logic [AxilAw-1:0] aw_held_addr;
+  logic [AxilDw-1:0] w_held_data;
+
+  always @(negedge clk) begin
+    #1ps;
+    if (rst_n !== 1'b1) begin
+      ctrl_enable = 1'b0;
+      ctrl_written = cycle;
+      aw_held = 1'b0;
+      w_held = 1'b0;
+    end else begin
+      if (in_ready_q && s_axis_tready === 1'b0 && !in_accepted_q &&
+          !(cycle - ctrl_written <= CtrlSettle && !ctrl_enable))
+        fail("s_axis_tready_o fell with no beat accepted in the cycle before");
+      if (s_axis_tready === 1'b1 && !ctrl_enable && cycle - ctrl_written > CtrlSettle)
+        fail("s_axis_tready_o high while CTRL.enable is low");
+
+      // Writes to CTRL, accepted with the later of the AW and W handshakes
+      if (axil_awvalid && axil_awready) begin
+        aw_held = 1'b1;
+        aw_held_addr = axil_awaddr;
+      end
+      if (axil_wvalid && axil_wready) begin
+        w_held = 1'b1;
+        w_held_data = axil_wdata;
+      end
+      if (aw_held && w_held) begin
+        if (aw_held_addr == CtrlAddr) begin
+          ctrl_enable  = w_held_data[0];
+          ctrl_written = cycle;
+        end
+        aw_held = 1'b0;
+        w_held  = 1'b0;
+      end
+    end
+    in_accepted_q = s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1;
+    in_ready_q = s_axis_tready === 1'b1;
   end
 
   function automatic longint port_cycle(string name);
