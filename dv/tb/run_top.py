@@ -34,6 +34,7 @@ def lower_priority():
 
 def run(command, timeout, log, env=None, background=False):
     start = time.monotonic()
+    log.parent.mkdir(parents=True, exist_ok=True)
     try:
         result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 text=True, errors="replace", timeout=timeout, env=env,
@@ -213,6 +214,15 @@ def codewords(name):
 
 
 def run_case(case, slots, built, report):
+    try:
+        run_case_steps(case, slots, built)
+    except Exception as error:  # a runner crash fails the case instead of losing it
+        case.ok = False
+        case.text = f"runner error: {type(error).__name__}: {error}"
+    report(case)
+
+
+def run_case_steps(case, slots, built):
     # The longest cases are generated first, by the times of earlier runs or their size
     slots.acquire(case.history.get("gen", 0) + case.history.get("sim", 0) or codewords(case.name))
     try:
@@ -231,7 +241,6 @@ def run_case(case, slots, built, report):
                 case.simulate(binary, settings)
             finally:
                 slots.release()
-    report(case)
 
 
 def is_case(path):
