@@ -149,6 +149,10 @@ case                      purpose
                           read timer's expiry: READ_ERROR, and TIMEOUT with the request
                           closed so that the tag's next request leaves at once
 ``race_timer_late``       an error response one cycle after the expiry: TIMEOUT
+``race_read_error``       an error response in the cycle in which the port accepts the
+                          last beat of a step-1 read, before the read is complete:
+                          READ_ERROR. One cycle after the read is complete it is
+                          counted in ``CNT_RSP_LATE`` and the job decodes
 ``race_timer_together``   read timers of tags 9 and 2 reaching their limit in the same
                           cycle, with an error response for tag 9 in the next cycle:
                           tag 2 ends TIMEOUT and tag 9 READ_ERROR, in that order

@@ -1289,6 +1289,48 @@ def timer_pair(s, name, older, younger, limit, error_next):
         s.add("CYCLE", "rsp", "tready", limit + 1)
 
 
+def read_error_race(s, name, tag, offset):
+    """A step-1 read whose error response arrives offset cycles after the port accepts
+    the last beat of the read. The read is complete TAKE cycles after that beat."""
+    w = s.bad(1)
+    read = s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
+    s.decoded(read, 1)
+    s.request(tag, 1)
+    s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1, strobes=[0, 1])
+    s.add("MARK", s.label(f"{name}.mark"))
+    last = s.send_read(f"{name}2", w, tag=tag, step=1, last_step=1, strobes=[2], lead=("&",))
+    s.add(*delayed(BEATS - 1 + offset), "RSP", s.label(f"{name}.rsp"), tag, 1, s.epoch)
+    s.add("JOIN")
+    s.add("CYCLE", last, f"{name}.mark", BEATS - 1)
+    s.add("CYCLE", "rsp", last, offset)
+    return w, last
+
+
+def race_read_error(s):
+    """An error response in the cycle in which the port accepts the last beat of a read
+    comes before the read is complete: READ_ERROR. One cycle after the read is complete
+    it is counted as late and the job goes on. The cycle of the read completion itself
+    is left open by the interface and is not run."""
+    s.begin(epoch=9, iter_max=[1, 1, 10])
+    w, _ = read_error_race(s, "a", tag=1, offset=0)
+    s.expect(1, READ_ERROR, step=1)
+    s.packets_seen(limit=400)
+    s.read(REG_CNT["rsp_late"], s.counters["rsp_late"])
+    s.read(REG_CNT["decode"], s.counters["decode"])
+    s.live_jobs(0)
+
+    s.timeline_reset()
+    w, last = read_error_race(s, "b", tag=2, offset=TAKE + 1)
+    r = s.decode(w, 1)
+    s.decoded(last, r["iterations"], s.expect_decode(2, r, step=1))
+    s.counters["rsp_late"] += 1
+    s.packets_seen()
+    s.read(REG_CNT["rsp_late"], s.counters["rsp_late"])
+    s.read(REG_CNT["decode"], s.counters["decode"])
+    s.add("NOREQ")
+    s.live_jobs(0)
+
+
 def race_timer_together(s):
     """Read timers of tags 2 and 9 reach their limit in the same cycle X, and an error
     response for tag 9 arrives in X + 1. Tag 2 expires in X, and tag 9 cannot expire in
@@ -1466,7 +1508,7 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      race_profile_before, race_abort_finish,
                                      race_abort_iteration, race_abort_request, race_output,
                                      race_timer, race_timer_late, race_timer_together,
-                                     race_counter, race_commit_read)}
+                                     race_counter, race_commit_read, race_read_error)}
 
 
 def main():
