@@ -149,6 +149,10 @@ case                      purpose
                           read timer's expiry: READ_ERROR, and TIMEOUT with the request
                           closed so that the tag's next request leaves at once
 ``race_timer_late``       an error response one cycle after the expiry: TIMEOUT
+``race_timer_page``       the last beat of a step-1 read accepted by the port in the
+                          cycle of the read timer's expiry: TIMEOUT, because the read
+                          is complete only a cycle later. Accepted two cycles earlier,
+                          the read completes before the expiry and the job decodes
 ``race_read_error``       an error response in the cycle in which the port accepts the
                           last beat of a step-1 read, before the read is complete:
                           READ_ERROR. One cycle after the read is complete it is

@@ -1259,6 +1259,53 @@ def race_timer_late(s):
     s.live_jobs(0)
 
 
+def timer_page_race(s, name, tag, limit, delta):
+    """A step-1 read whose last beat the port accepts delta cycles after the read
+    timer's expiry at Y + READ_TIMEOUT + 1. The timer stops only when the block takes
+    that beat, TAKE cycles later."""
+    w = s.bad(1)
+    read = s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
+    s.decoded(read, 1)
+    s.request(tag, 1)
+    expiry = s.decode_end(1) + limit + EXPIRY
+    s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1, strobes=[0, 1])
+    s.add("AT", read, expiry + delta - (BEATS - 1))
+    last = s.send_read(f"{name}2", w, tag=tag, step=1, last_step=1, strobes=[2])
+    s.add("CYCLE", last, read, expiry + delta)
+    return w, last
+
+
+def race_timer_page(s):
+    """The port accepts the last beat of a read in the cycle of the read timer's
+    expiry: the read is not complete yet, so the job ends TIMEOUT. With the beat
+    accepted two cycles earlier the read completes one cycle before the expiry and the
+    job decodes. The expiry in the completion cycle itself is left open by the
+    interface and is not run."""
+    s.begin(epoch=10, iter_max=[1, 1, 10])
+    limit = 300
+    s.write(REG["REG_READ_TIMEOUT"], limit)
+    timer_page_race(s, "a", tag=1, limit=limit, delta=0)
+    s.expect(1, TIMEOUT, step=1)
+    s.counters["timeout"] += 1
+    s.packets_seen(limit=400)
+    s.response(1)
+    s.read(REG_CNT["timeout"], s.counters["timeout"])
+    s.read(REG_CNT["decode"], s.counters["decode"])
+    s.live_jobs(0)
+
+    s.timeline_reset()
+    w, last = timer_page_race(s, "b", tag=2, limit=limit, delta=-TAKE - 1)
+    r = s.decode(w, 1)
+    s.decoded(last, r["iterations"], s.expect_decode(2, r, step=1))
+    s.packets_seen()
+    s.response(2)
+    s.write(REG["REG_READ_TIMEOUT"], 0)
+    s.read(REG_CNT["timeout"], s.counters["timeout"])
+    s.read(REG_CNT["decode"], s.counters["decode"])
+    s.add("NOREQ")
+    s.live_jobs(0)
+
+
 def timer_pair(s, name, older, younger, limit, error_next):
     """Two jobs fail at step 0 one decode apart and their step-1 reads are never served.
     The input is disabled from before the first end decision until after the second,
@@ -1508,7 +1555,8 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      race_profile_before, race_abort_finish,
                                      race_abort_iteration, race_abort_request, race_output,
                                      race_timer, race_timer_late, race_timer_together,
-                                     race_counter, race_commit_read, race_read_error)}
+                                     race_counter, race_commit_read, race_read_error,
+                                     race_timer_page)}
 
 
 def main():
