@@ -314,24 +314,22 @@ class Script:
     # Latency helpers
 
     def decode_end(self, iterations):
-        """Cycles from the last beat of an idle read to the end decision after the
-        given number of iterations."""
+        """Cycles from the port's acceptance of the last beat of an idle read to the end
+        decision after the given number of iterations."""
         t = self.timing
-        return t.t_conv + t.t_head + iterations * t.t_iter + t.t_tail - 2
+        return t.t_in + t.t_conv + t.t_head + iterations * t.t_iter + t.t_tail - 2
 
     def mid_iteration(self, iterations):
-        """Cycles from the last beat of an idle read to a point inside the given
-        iteration, before the issue of that iteration ends and after the end decision
-        of the iteration before it."""
+        """Cycles from the port's acceptance of the last beat of an idle read to a point
+        inside the given iteration, before the issue of that iteration ends and after
+        the end decision of the iteration before it."""
         t = self.timing
-        return t.t_conv + t.t_head + iterations * t.t_iter - 120
+        return t.t_in + t.t_conv + t.t_head + iterations * t.t_iter - 120
 
     # Files
 
     def files(self):
-        t = self.timing
-        timing = [f"PROFILE {p} {t.t_iter} {t.t_head} {t.t_tail} {t.t_conv} {t.k_cols}"
-                  for p in sorted(self.profiles_timed)]
+        timing = [self.timing.line(p) for p in sorted(self.profiles_timed)]
         expect = []
         for p in self.packets:
             expect.append(f"PKT {p['tag']} {p['outcome']} {p['step']} {p['iterations']} "
@@ -891,6 +889,10 @@ AXI_DELAY = 3
 EXECUTE = 1
 ABORT_MARK = 2
 
+# The block takes a beat from its input register, and so creates a job, in the cycle
+# after the port accepted it while the input does not stall
+TAKE = schedule.T_IN
+
 # A read timer expires in the cycle after it has counted READ_TIMEOUT cycles
 EXPIRY = 1
 
@@ -977,12 +979,14 @@ def profile_race_entry(s):
 
 def profile_write_race(s, name, tag, word, write_after, resp=None):
     """A step-0 page naming profile 0 and a write to one of its entries accepted
-    write_after cycles after the job creation (before it when negative)."""
+    write_after cycles after the job creation (before it when negative). The job is
+    created TAKE cycles after the port accepts the page's first beat."""
     entry, _, new = profile_race_entry(s)
     s.add("WAIT", 4)
     s.add("AXIDELAY", 0)
     s.add("MARK", s.label(name))
-    page_at, write_at = max(0, -write_after), max(0, write_after)
+    after_beat = TAKE + write_after
+    page_at, write_at = max(0, -after_beat), max(0, after_beat)
     read = s.send_read(f"{name}0", word, tag=tag, step=0, lead=delayed(page_at))
     s.write(entry, new, resp, lead=delayed(write_at))
     s.add("JOIN")
@@ -1255,6 +1259,53 @@ def race_timer_late(s):
     s.live_jobs(0)
 
 
+def timer_page_race(s, name, tag, limit, delta):
+    """A step-1 read whose last beat the port accepts delta cycles after the read
+    timer's expiry at Y + READ_TIMEOUT + 1. The timer stops only when the block takes
+    that beat, TAKE cycles later."""
+    w = s.bad(1)
+    read = s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
+    s.decoded(read, 1)
+    s.request(tag, 1)
+    expiry = s.decode_end(1) + limit + EXPIRY
+    s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1, strobes=[0, 1])
+    s.add("AT", read, expiry + delta - (BEATS - 1))
+    last = s.send_read(f"{name}2", w, tag=tag, step=1, last_step=1, strobes=[2])
+    s.add("CYCLE", last, read, expiry + delta)
+    return w, last
+
+
+def race_timer_page(s):
+    """The port accepts the last beat of a read in the cycle of the read timer's
+    expiry: the read is not complete yet, so the job ends TIMEOUT. With the beat
+    accepted two cycles earlier the read completes one cycle before the expiry and the
+    job decodes. The expiry in the completion cycle itself is left open by the
+    interface and is not run."""
+    s.begin(epoch=10, iter_max=[1, 1, 10])
+    limit = 300
+    s.write(REG["REG_READ_TIMEOUT"], limit)
+    timer_page_race(s, "a", tag=1, limit=limit, delta=0)
+    s.expect(1, TIMEOUT, step=1)
+    s.counters["timeout"] += 1
+    s.packets_seen(limit=400)
+    s.response(1)
+    s.read(REG_CNT["timeout"], s.counters["timeout"])
+    s.read(REG_CNT["decode"], s.counters["decode"])
+    s.live_jobs(0)
+
+    s.timeline_reset()
+    w, last = timer_page_race(s, "b", tag=2, limit=limit, delta=-TAKE - 1)
+    r = s.decode(w, 1)
+    s.decoded(last, r["iterations"], s.expect_decode(2, r, step=1))
+    s.packets_seen()
+    s.response(2)
+    s.write(REG["REG_READ_TIMEOUT"], 0)
+    s.read(REG_CNT["timeout"], s.counters["timeout"])
+    s.read(REG_CNT["decode"], s.counters["decode"])
+    s.add("NOREQ")
+    s.live_jobs(0)
+
+
 def timer_pair(s, name, older, younger, limit, error_next):
     """Two jobs fail at step 0 one decode apart and their step-1 reads are never served.
     The input is disabled from before the first end decision until after the second,
@@ -1285,6 +1336,48 @@ def timer_pair(s, name, older, younger, limit, error_next):
         s.add("CYCLE", "rsp", "tready", limit + 1)
 
 
+def read_error_race(s, name, tag, offset):
+    """A step-1 read whose error response arrives offset cycles after the port accepts
+    the last beat of the read. The read is complete TAKE cycles after that beat."""
+    w = s.bad(1)
+    read = s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
+    s.decoded(read, 1)
+    s.request(tag, 1)
+    s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1, strobes=[0, 1])
+    s.add("MARK", s.label(f"{name}.mark"))
+    last = s.send_read(f"{name}2", w, tag=tag, step=1, last_step=1, strobes=[2], lead=("&",))
+    s.add(*delayed(BEATS - 1 + offset), "RSP", s.label(f"{name}.rsp"), tag, 1, s.epoch)
+    s.add("JOIN")
+    s.add("CYCLE", last, f"{name}.mark", BEATS - 1)
+    s.add("CYCLE", "rsp", last, offset)
+    return w, last
+
+
+def race_read_error(s):
+    """An error response in the cycle in which the port accepts the last beat of a read
+    comes before the read is complete: READ_ERROR. One cycle after the read is complete
+    it is counted as late and the job goes on. The cycle of the read completion itself
+    is left open by the interface and is not run."""
+    s.begin(epoch=9, iter_max=[1, 1, 10])
+    w, _ = read_error_race(s, "a", tag=1, offset=0)
+    s.expect(1, READ_ERROR, step=1)
+    s.packets_seen(limit=400)
+    s.read(REG_CNT["rsp_late"], s.counters["rsp_late"])
+    s.read(REG_CNT["decode"], s.counters["decode"])
+    s.live_jobs(0)
+
+    s.timeline_reset()
+    w, last = read_error_race(s, "b", tag=2, offset=TAKE + 1)
+    r = s.decode(w, 1)
+    s.decoded(last, r["iterations"], s.expect_decode(2, r, step=1))
+    s.counters["rsp_late"] += 1
+    s.packets_seen()
+    s.read(REG_CNT["rsp_late"], s.counters["rsp_late"])
+    s.read(REG_CNT["decode"], s.counters["decode"])
+    s.add("NOREQ")
+    s.live_jobs(0)
+
+
 def race_timer_together(s):
     """Read timers of tags 2 and 9 reach their limit in the same cycle X, and an error
     response for tag 9 arrives in X + 1. Tag 2 expires in X, and tag 9 cannot expire in
@@ -1308,9 +1401,9 @@ def race_counter(s):
     read timers reach their limit in the same cycle and expire in consecutive cycles,
     lowest tag first. Then WAIT_LIMIT ends a job waiting for a step-1 read queued at an
     end decision Y and a job created by a step-0 page that never ends. The interval of a
-    step-0 job has no start cycle in the event table, so the page starts from one cycle
-    before Y to two cycles after it, and both jobs must be counted every time. A reset
-    clears the unfinished page."""
+    step-0 job has no start cycle in the event table, so the job is created from one
+    cycle before Y to two cycles after it, and both jobs must be counted every time. A
+    reset clears the unfinished page."""
     s.begin(epoch=13, iter_max=[1, 1, 10])
     timer_pair(s, "p", older=7, younger=4, limit=300, error_next=False)
     low = s.expect(4, TIMEOUT, step=1)
@@ -1332,7 +1425,7 @@ def race_counter(s):
         w = s.bad(1)
         read = s.send_read(f"{name}0", w, tag=2, step=0, last_step=1)
         s.decoded(read, 1)
-        due = s.decode_end(1) + offset
+        due = s.decode_end(1) + offset - TAKE
         s.add("AT", read, due)
         w, _ = s.good(1)
         s.raw_page(f"{name}1", w, header(3, 0, epoch=s.epoch), beats=40, last=False)
@@ -1462,7 +1555,8 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      race_profile_before, race_abort_finish,
                                      race_abort_iteration, race_abort_request, race_output,
                                      race_timer, race_timer_late, race_timer_together,
-                                     race_counter, race_commit_read)}
+                                     race_counter, race_commit_read, race_read_error,
+                                     race_timer_page)}
 
 
 def main():
