@@ -101,21 +101,24 @@ module vy_cnp
   end
 
   // Forward loop: F_e for 1 <= e <= d-2, buffered for the merge up to F_{d-3}
-  logic      fwd_valid;
-  logic      fwd_from_v2c;
-  logic      v2c_we;
-  buf_addr_t v2c_waddr;
-  logic      fwd_we;
-  buf_addr_t fwd_waddr;
+  logic fwd_valid;
+  logic fwd_from_v2c;
 
   assign fwd_valid = slot_valid_q && slot_edge_q != '0 && slot_edge_q + cnt_t'(2) <= slot_deg_q;
   assign fwd_from_v2c = prev_edge_q[EcnStages-1] == '0;
-  assign v2c_we = fwd_valid;
-  assign v2c_waddr = buf_addr(slot_lpar_q, slot_edge_q, slot_grp_q);
-  assign fwd_we = prev_valid_q[EcnStages-1] &&
-                  prev_edge_q[EcnStages-1] + cnt_t'(3) <= prev_deg_q[EcnStages-1];
-  assign fwd_waddr = buf_addr(
-      prev_lpar_q[EcnStages-1], prev_edge_q[EcnStages-1], prev_grp_q[EcnStages-1]
+
+  // Buffer writes of the next cycle
+  logic      v2c_we_next;
+  buf_addr_t v2c_waddr_next;
+  logic      fwd_we_next;
+  buf_addr_t fwd_waddr_next;
+
+  assign v2c_we_next = in_valid && in_edge != '0 && in_edge + cnt_t'(2) <= in_deg;
+  assign v2c_waddr_next = buf_addr(v2c_edge_i.lpar, in_edge, v2c_edge_i.grp);
+  assign fwd_we_next = !squash_i && prev_valid_q[EcnStages-2] &&
+                       prev_edge_q[EcnStages-2] + cnt_t'(3) <= prev_deg_q[EcnStages-2];
+  assign fwd_waddr_next = buf_addr(
+    prev_lpar_q[EcnStages-2], prev_edge_q[EcnStages-2], prev_grp_q[EcnStages-2]
   );
 
   // Backward tokens: position 0 is the current step, the last position re-enters
@@ -167,18 +170,51 @@ module vy_cnp
     end
   end
 
-  // Buffer reads one cycle ahead: V_{e-1} and F_{e-2} for a step at B_e
-  logic      buf_re;
-  buf_addr_t v2c_raddr;
-  buf_addr_t fwd_raddr;
-  logic      bwd_first;
-  logic      bwd_valid;
+  // Backward and merge steps
+  logic bwd_first;
+  logic bwd_valid;
 
-  assign buf_re    = tok_valid_d && tok_edge_d >= cnt_t'(2);
-  assign v2c_raddr = buf_addr(tok_lpar_d, tok_edge_d - cnt_t'(1), tok_grp_d);
-  assign fwd_raddr = buf_addr(tok_lpar_d, tok_edge_d - cnt_t'(2), tok_grp_d);
   assign bwd_first = tok_valid_q[0] && tok_first_q;
   assign bwd_valid = tok_valid_q[0] && tok_edge_q[0] >= cnt_t'(2);
+
+  // Token of the next cycle, one position before the tail. A start in the next cycle
+  // is the slot after the current one, because a layer is issued in consecutive
+  // cycles. A squash in the next cycle is not seen here, so its read still goes ahead
+  // and is dropped with the rest of the pipeline.
+  cnt_t follow_edge;
+  grp_t follow_grp;
+  logic start_next;
+  logic step_next;
+  logic ahead_valid;
+  cnt_t ahead_edge;
+  grp_t ahead_grp;
+  logic ahead_lpar;
+
+  assign {follow_edge, follow_grp} = {in_edge, v2c_edge_i.grp} + 1'b1;
+  assign start_next = in_valid && follow_edge + cnt_t'(1) == in_deg;
+  assign step_next = tok_valid_q[EcnStages-2] && !squash_i && tok_edge_q[EcnStages-2] >= cnt_t'(2);
+
+  always_comb begin
+    ahead_valid = start_next || step_next;
+    if (start_next) begin
+      ahead_edge = in_deg - cnt_t'(1);
+      ahead_grp  = follow_grp;
+      ahead_lpar = v2c_edge_i.lpar;
+    end else begin
+      ahead_edge = tok_edge_q[EcnStages-2] - cnt_t'(1);
+      ahead_grp  = tok_grp_q[EcnStages-2];
+      ahead_lpar = tok_lpar_q[EcnStages-2];
+    end
+  end
+
+  // Buffer reads of the next cycle: V_{e-1} and F_{e-2} for a step at B_e
+  logic      buf_re_next;
+  buf_addr_t v2c_raddr_next;
+  buf_addr_t fwd_raddr_next;
+
+  assign buf_re_next    = ahead_valid && ahead_edge >= cnt_t'(2);
+  assign v2c_raddr_next = buf_addr(ahead_lpar, ahead_edge - cnt_t'(1), ahead_grp);
+  assign fwd_raddr_next = buf_addr(ahead_lpar, ahead_edge - cnt_t'(2), ahead_grp);
 
   // Edge coefficients of both layer parities
   gf_t [1:0][MaxDeg-1:0] coef_q;
@@ -254,27 +290,27 @@ module vy_cnp
       .BufAw    (BufAw),
       .OutStages(OutStages)
     ) u_lane (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .in_valid_i     (in_valid),
-      .in_coef_i      (v2c_edge_i.coef),
-      .v2c_i          (v2c_i[lane]),
-      .fwd_valid_i    (fwd_valid),
-      .fwd_from_v2c_i (fwd_from_v2c),
-      .v2c_we_i       (v2c_we),
-      .v2c_waddr_i    (v2c_waddr),
-      .fwd_we_i       (fwd_we),
-      .fwd_waddr_i    (fwd_waddr),
-      .buf_re_i       (buf_re),
-      .v2c_raddr_i    (v2c_raddr),
-      .fwd_raddr_i    (fwd_raddr),
-      .bwd_first_i    (bwd_first),
-      .bwd_valid_i    (bwd_valid),
-      .out_valid_i    (out_valid_q),
-      .out_from_fwd_i (out_from_fwd_q),
-      .out_from_last_i(out_from_last_q),
-      .out_coef_i     (out_coef_q),
-      .c2v_o          (c2v_o[lane])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .in_valid_i      (in_valid),
+      .in_coef_i       (v2c_edge_i.coef),
+      .v2c_i           (v2c_i[lane]),
+      .fwd_valid_i     (fwd_valid),
+      .fwd_from_v2c_i  (fwd_from_v2c),
+      .v2c_we_next_i   (v2c_we_next),
+      .v2c_waddr_next_i(v2c_waddr_next),
+      .fwd_we_next_i   (fwd_we_next),
+      .fwd_waddr_next_i(fwd_waddr_next),
+      .buf_re_next_i   (buf_re_next),
+      .v2c_raddr_next_i(v2c_raddr_next),
+      .fwd_raddr_next_i(fwd_raddr_next),
+      .bwd_first_i     (bwd_first),
+      .bwd_valid_i     (bwd_valid),
+      .out_valid_i     (out_valid_q),
+      .out_from_fwd_i  (out_from_fwd_q),
+      .out_from_last_i (out_from_last_q),
+      .out_coef_i      (out_coef_q),
+      .c2v_o           (c2v_o[lane])
     );
   end
 
@@ -285,6 +321,26 @@ module vy_cnp
                          v2c_edge_i.first_touch, v2c_edge_i.last_touch, v2c_edge_i.iter_first,
                          v2c_edge_i.iter_last_edge, v2c_edge_i.dpar, v2c_edge_i.cpage,
                          v2c_edge_i.slot, v2c_edge_i.c2v_addr, ret_i};
+
+  // Buffer controls of the current cycle, which the lane registers must hold
+  logic      v2c_we;
+  buf_addr_t v2c_waddr;
+  logic      fwd_we;
+  buf_addr_t fwd_waddr;
+  logic      buf_re;
+  buf_addr_t v2c_raddr;
+  buf_addr_t fwd_raddr;
+
+  assign v2c_we = fwd_valid;
+  assign v2c_waddr = buf_addr(slot_lpar_q, slot_edge_q, slot_grp_q);
+  assign fwd_we = prev_valid_q[EcnStages-1] &&
+                  prev_edge_q[EcnStages-1] + cnt_t'(3) <= prev_deg_q[EcnStages-1];
+  assign fwd_waddr = buf_addr(
+    prev_lpar_q[EcnStages-1], prev_edge_q[EcnStages-1], prev_grp_q[EcnStages-1]
+  );
+  assign buf_re = tok_valid_d && tok_edge_d >= cnt_t'(2);
+  assign v2c_raddr = buf_addr(tok_lpar_d, tok_edge_d - cnt_t'(1), tok_grp_d);
+  assign fwd_raddr = buf_addr(tok_lpar_d, tok_edge_d - cnt_t'(2), tok_grp_d);
 
   // Checks
   logic in_first;
@@ -314,6 +370,13 @@ module vy_cnp
   `VY_ASSERT(a_one_output, !(start && tail_valid))
   `VY_ASSERT(a_retire_valid, c2v_valid_o == ret_valid_i)
   `VY_ASSERT(a_retire_slot, c2v_valid_o |-> retire_match)
+  `VY_ASSERT(a_v2c_we_early, $past(rst_ni) |-> v2c_we == $past(v2c_we_next))
+  `VY_ASSERT(a_v2c_waddr_early, v2c_we |-> v2c_waddr == $past(v2c_waddr_next))
+  `VY_ASSERT(a_fwd_we_early, $past(rst_ni) |-> fwd_we == $past(fwd_we_next))
+  `VY_ASSERT(a_fwd_waddr_early, fwd_we |-> fwd_waddr == $past(fwd_waddr_next))
+  `VY_ASSERT(a_buf_re_early, $past(rst_ni) && !squash_i |-> buf_re == $past(buf_re_next))
+  `VY_ASSERT(a_v2c_raddr_early, buf_re |-> v2c_raddr == $past(v2c_raddr_next))
+  `VY_ASSERT(a_fwd_raddr_early, buf_re |-> fwd_raddr == $past(fwd_raddr_next))
   `VY_ASSERT_INIT(a_out_delay, LatCnp > EntryStages)
 
 endmodule

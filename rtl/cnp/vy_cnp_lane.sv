@@ -17,18 +17,18 @@ module vy_cnp_lane
   input gf_t   in_coef_i,
   input list_t v2c_i,
 
-  // Forward loop and buffer writes
+  // Forward loop and buffer writes of the next cycle
   input logic             fwd_valid_i,
   input logic             fwd_from_v2c_i,
-  input logic             v2c_we_i,
-  input logic [BufAw-1:0] v2c_waddr_i,
-  input logic             fwd_we_i,
-  input logic [BufAw-1:0] fwd_waddr_i,
+  input logic             v2c_we_next_i,
+  input logic [BufAw-1:0] v2c_waddr_next_i,
+  input logic             fwd_we_next_i,
+  input logic [BufAw-1:0] fwd_waddr_next_i,
 
-  // Backward loop and merge
-  input logic             buf_re_i,
-  input logic [BufAw-1:0] v2c_raddr_i,
-  input logic [BufAw-1:0] fwd_raddr_i,
+  // Backward loop and merge, buffer reads of the next cycle
+  input logic             buf_re_next_i,
+  input logic [BufAw-1:0] v2c_raddr_next_i,
+  input logic [BufAw-1:0] fwd_raddr_next_i,
   input logic             bwd_first_i,
   input logic             bwd_valid_i,
 
@@ -87,6 +87,43 @@ module vy_cnp_lane
     .c_o    (fwd_result)
   );
 
+  // Buffer controls arrive a cycle early and are registered here, so that every
+  // lane drives its own macros from a flop. A shared net to the macros of all
+  // sixteen lanes does not meet the clock.
+  logic             v2c_we_q;
+  logic [BufAw-1:0] v2c_waddr_q;
+  logic             fwd_we_q;
+  logic [BufAw-1:0] fwd_waddr_q;
+  logic             buf_re_q;
+  logic [BufAw-1:0] v2c_raddr_q;
+  logic [BufAw-1:0] fwd_raddr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v2c_we_q    <= 1'b0;
+      v2c_waddr_q <= '0;
+      fwd_we_q    <= 1'b0;
+      fwd_waddr_q <= '0;
+      buf_re_q    <= 1'b0;
+      v2c_raddr_q <= '0;
+      fwd_raddr_q <= '0;
+    end else begin
+      v2c_we_q <= v2c_we_next_i;
+      fwd_we_q <= fwd_we_next_i;
+      buf_re_q <= buf_re_next_i;
+      if (v2c_we_next_i) begin
+        v2c_waddr_q <= v2c_waddr_next_i;
+      end
+      if (fwd_we_next_i) begin
+        fwd_waddr_q <= fwd_waddr_next_i;
+      end
+      if (buf_re_next_i) begin
+        v2c_raddr_q <= v2c_raddr_next_i;
+        fwd_raddr_q <= fwd_raddr_next_i;
+      end
+    end
+  end
+
   // Buffers, one half per layer parity
   list_t v2c_rdata;
   list_t fwd_rdata;
@@ -96,11 +133,11 @@ module vy_cnp_lane
     .Width(ListW)
   ) u_v2c_buf (
     .clk_i  (clk_i),
-    .we_i   (v2c_we_i),
-    .waddr_i(v2c_waddr_i),
+    .we_i   (v2c_we_q),
+    .waddr_i(v2c_waddr_q),
     .wdata_i(v2c_q),
-    .re_i   (buf_re_i),
-    .raddr_i(v2c_raddr_i),
+    .re_i   (buf_re_q),
+    .raddr_i(v2c_raddr_q),
     .rdata_o(v2c_rdata)
   );
 
@@ -109,11 +146,11 @@ module vy_cnp_lane
     .Width(ListW)
   ) u_fwd_buf (
     .clk_i  (clk_i),
-    .we_i   (fwd_we_i),
-    .waddr_i(fwd_waddr_i),
+    .we_i   (fwd_we_q),
+    .waddr_i(fwd_waddr_q),
     .wdata_i(fwd_stream),
-    .re_i   (buf_re_i),
-    .raddr_i(fwd_raddr_i),
+    .re_i   (buf_re_q),
+    .raddr_i(fwd_raddr_q),
     .rdata_o(fwd_rdata)
   );
 
@@ -186,8 +223,8 @@ module vy_cnp_lane
   `VY_ASSERT(a_merge_ready,
              out_valid_i && !out_from_fwd_i && !out_from_last_i |-> merge_result_valid)
   `VY_ASSERT(a_one_source, !(out_from_fwd_i && out_from_last_i))
-  `VY_ASSERT(a_buf_order, !(v2c_we_i && buf_re_i && v2c_waddr_i == v2c_raddr_i))
-  `VY_ASSERT(a_fwd_buf_order, !(fwd_we_i && buf_re_i && fwd_waddr_i == fwd_raddr_i))
+  `VY_ASSERT(a_buf_order, !(v2c_we_q && buf_re_q && v2c_waddr_q == v2c_raddr_q))
+  `VY_ASSERT(a_fwd_buf_order, !(fwd_we_q && buf_re_q && fwd_waddr_q == fwd_raddr_q))
   `VY_ASSERT_INIT(a_buf_fits, BufWords <= (1 << BufAw))
 
 endmodule
