@@ -101,6 +101,12 @@ lane-local buffers of 72 words. Stall rule 3 guarantees that a layer's backward 
 merge work starts only after the layer before has finished its own, and that issue of
 layer L+2 starts after the last merge of layer L.
 
+The sequencer forms the buffer write and read controls (enables and addresses) one
+cycle before they are used, and every lane registers its own copy, so that the
+buffer macros of a lane are driven from local flops. We predict the read of a token
+start from the slot before it, which works because a layer is issued in consecutive
+cycles. A squash in the cycle of a read cannot stop it, but nothing uses the data.
+
 The ECN merges by symbol. For output symbol s, each row i of the 6 x 6 sum grid
 holds at most one sum with symbol s, at column j where ``B.sym[j] = A.sym[i] xor s``,
 so the merged value is the minimum of at most six one-hot selected sums. The shared
