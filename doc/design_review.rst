@@ -48,7 +48,7 @@ First review
      merge work still runs when the next decode              end decision.                                 in test-cnp
      starts on a short first layer.
 10   The pairwise ECN needs about 26,000 cells,    medium    The ECN merges by symbol and reuses the       make synth: 8,409 to 8,853
-     so the design would be 1.6 million cells and            6-of-16 selector.                             cells per ECN, 1,544,208 in
+     so the design would be 1.6 million cells and            6-of-16 selector.                             cells per ECN, 1,558,806 in
      one CNP could not be placed alone.                                                                    all
 11   One profile-table read port cannot serve      low       vy_sched keeps derived tables, including a    eight_row_column
      issue, reverse-order retire and the                     per-column row list.
@@ -104,10 +104,10 @@ reviewed with the same method. Rows 17 to 19 changed the block, row 20 is open.
 19   The same-cycle rules could not be aimed at,   medium    ``interface.rst`` defines the cycle of every  race_* cases, both sides of
      because the document did not say when a                 compared event (creation, read complete,      each boundary
      register write acts or a timer expires.                 write execution, abort mark, timer expiry).
-20   The whole-design synthesis misses 425 MHz by  high      None yet. Registering the input in            make synth (listed in the
+20   The whole-design synthesis misses 425 MHz by  high      The input is still open. Registering it in    make synth (listed in the
      284 ps. The input stream header feeds job               ``vy_ingest`` moves T_conv by one cycle, and  README's known issues)
      creation in ``vy_rrc`` and the profile                  the specification, model and tests move with
-     counts in ``vy_regs`` in the same cycle, and            it. The read address needs a register copy
-     the ``vy_cnp`` buffer read address drives 32            per lane.
+     counts in ``vy_regs`` in the same cycle, and            it. The ``vy_cnp`` buffer controls now have
+     the ``vy_cnp`` buffer read address drives 32            a register copy in every lane.
      macros from one unbuffered net.
 ===  ============================================  ========  ============================================  ==============================
