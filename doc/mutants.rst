@@ -175,6 +175,11 @@ assertion is the only witness: the mutant makes the syndrome unit report one
 spurious result four cycles after reset, ``vy_sched_ctrl`` drops it because no
 decode is running, and no port can see the difference.
 
+Rows m19 and m23 were run again after the buffer controls of ``vy_cnp`` moved into
+registers in the lanes. The write enable that m19 changes is now read only by the
+assertion that compares it with the registered copy, so that assertion is what
+fails.
+
 ======  ==========================  ===========================================
 row     test                        first failed check
 ======  ==========================  ===========================================
@@ -198,7 +203,7 @@ m17     ``top:smoke``               assertion ``a_syn_running`` of
                                     ``vy_sched_ctrl``
 m18     ``commit:commit_random``    assertion ``a_base_fits`` of
                                     ``vy_sched_commit``
-m19     ``cnp:cnp_random_degrees``  assertion ``a_b_distinct`` of ``vy_ecn``
+m19     ``cnp:cnp_random_degrees``  assertion ``a_v2c_we_early`` of ``vy_cnp``
 m20     ``commit:commit_random``    last-touch flag of an entry write
 m21     ``top:smoke``               the first packet never arrives
 m22     ``commit:commit_random``    error code of a valid profile
