@@ -58,7 +58,7 @@ def build_env(build_dir):
 
 
 def newest_source():
-    sources = [path for folder in ("rtl", "dv/tb") for path in (ROOT / folder).rglob("*")
+    sources = [path for folder in ("rtl", "dv/tb", "dv/formal") for path in (ROOT / folder).rglob("*")
                if path.is_file() and path.suffix in (".sv", ".svh", ".f")]
     return max(path.stat().st_mtime for path in sources)
 

@@ -153,6 +153,31 @@ module tb_top;
 
   vy_cover u_cover (.clk_i(clk), .rst_ni(rst_n));
 
+  // Properties of the syndrome proof
+  bind vy_synd_acc vy_synd_acc_check u_acc_check (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .squash_i   (squash_i),
+    .test_i     (s3_last_q),
+    .test_dpar_i(s3_dpar_q),
+    .acc_i      (acc_q),
+    .syn_valid_i(syn_valid_o),
+    .syn_zero_i (syn_zero_o)
+  );
+
+  bind vy_sched_ctrl vy_sched_ctrl_check u_ctrl_check (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .dec_start_i    (dec_start_o),
+    .syn_valid_i    (syn_valid_i),
+    .syn_zero_i     (syn_zero_i),
+    .dec_end_valid_i(dec_end_valid_o),
+    .dec_end_i      (dec_end_o),
+    .busy_i         (busy_q),
+    .hold_i         (hold_q),
+    .hold_success_i (hold_success_q)
+  );
+
   // Setup sequence. Lines are "W addr data [resp]", "R addr data mask [resp]" and
   // "P addr data mask", a read repeated until the masked value matches. Addresses and
   // data are hex, a response is given by name or number and is OKAY when left out.
