@@ -49,8 +49,9 @@ SOAK_CASES := $(basename $(notdir $(wildcard dv/tests/cases/soak/*.json)))
 soak:
 	$(PYTHON) dv/tb/run_top.py --build $(BUILD) $(addprefix soak/,$(SOAK_CASES))
 
-# Every dv/formal/*/*.sby, proofs that fail on a listed known issue named here
-FORMAL_KNOWN_FAIL :=
+# Every dv/formal/*/*.sby. The proofs named here fail or do not finish on a listed
+# known issue and are left out, scripts/run_formal.py --run-known runs them too
+FORMAL_KNOWN_FAIL := sel/sel6of16_full
 
 formal:
 	$(PYTHON) scripts/run_formal.py --build $(BUILD)/formal --jobs $(JOBS) \

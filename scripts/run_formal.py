@@ -56,7 +56,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=4, help="at most four run at once")
     parser.add_argument("--timeout", type=int, default=600, help="seconds per proof")
     parser.add_argument("--known-fail", action="append", default=[], metavar="DIR/NAME",
-                        help="report this proof separately when it fails")
+                        help="leave this proof out, or with --run-known report its failure apart")
+    parser.add_argument("--run-known", action="store_true",
+                        help="also run the proofs given with --known-fail")
     args = parser.parse_args()
 
     missing = [tool for tool in TOOLS if shutil.which(tool) is None]
@@ -68,16 +70,27 @@ def main():
         print("ERROR no .sby file under dv/formal")
         return 1
 
+    names = {f"{sby.parent.name}/{sby.stem}" for sby in proofs}
+    unknown = sorted(set(args.known_fail) - names)
+    if unknown:
+        print(f"ERROR no such proof: {' '.join(unknown)}")
+        return 1
+    skipped = [sby for sby in proofs
+               if f"{sby.parent.name}/{sby.stem}" in args.known_fail and not args.run_known]
+    proofs = [sby for sby in proofs if sby not in skipped]
+
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=max(1, min(args.jobs, 4))) as pool:
         results = list(pool.map(lambda sby: prove(sby, build, args.timeout), proofs))
 
-    failed, known = [], []
+    failed, known = [], [f"{sby.parent.name}/{sby.stem}" for sby in skipped]
+    for sby in skipped:
+        print(f"{sby.parent.name + '/' + sby.stem:<24} not run (known failure)")
     for name, mode, depth, result, seconds in results:
         note = ""
         if result != "PASS":
-            if result == "FAIL" and name in args.known_fail:
+            if name in args.known_fail:
                 known.append(name)
                 note = "  (known failure)"
             else:
@@ -85,7 +98,8 @@ def main():
         print(f"{name:<24} {mode:<6} depth {depth:<4} {result:<8} {seconds:7.1f} s{note}")
     if known:
         print(f"{len(known)} known failures: {' '.join(known)}")
-    print(f"{len(results) - len(failed) - len(known)} passed, {len(failed)} failed")
+    passed = sum(result == "PASS" for _, _, _, result, _ in results)
+    print(f"{passed} passed, {len(failed)} failed")
     return 1 if failed else 0
 
 

@@ -24,6 +24,10 @@ def rtl_sources():
     files = [rtl / "pkg" / "vy_pkg.sv", rtl / "pkg" / "vy_gf_pkg.sv"]
     files += sorted((rtl / "common").glob("*.sv"))
     files += sorted((rtl / "cnp").glob("*.sv"))
+    # Proof properties bound into the units
+    formal = REPO / "dv" / "formal"
+    files += [formal / "ecn" / "vy_ecn_invariants.sv", formal / "sel" / "vy_sel6of16_contract.sv",
+              formal / "sel" / "vy_sel6of16_ranks.sv"]
     return files
 
 

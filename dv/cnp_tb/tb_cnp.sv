@@ -21,6 +21,29 @@ module tb_cnp;
 
   vy_cnp dut (.*);
 
+  // Properties of the ECN and selector proofs in every ECN. The rank steps of the
+  // selector proof run in tb_ecn only, because they cost 4,096 terms per selector.
+  bind vy_ecn vy_ecn_invariants u_invariants (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .valid_i    (valid_o),
+    .list_i     (c_o),
+    .first_llr_i(sel_llr[0])
+  );
+
+  bind vy_sel6of16 vy_sel6of16_contract #(
+    .W    (W),
+    .Cands(Cands)
+  ) u_contract (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (en_i),
+    .val_i  (val_i),
+    .valid_i(valid_i),
+    .sym_o  (sym_o),
+    .val_o  (val_o)
+  );
+
   always #5 clk_i = ~clk_i;
 
   typedef struct {
