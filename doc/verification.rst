@@ -411,12 +411,14 @@ in the suite, every point is hit (33 of 33 in ``make coverage``).
 Invariants
 ----------
 
-The RTL carries concurrent assertions for the three invariants of the design: every
-ECN output holds six distinct symbols in order of reliability (in ``vy_ecn``), a job
-reports success only with a zero full syndrome (checked by the model on every
-packet, with no assertion in the RTL yet), and the latency
-follows the formula (checked on every packet by the testbench). Handshakes, FIFOs and
-the stream order of ``vy_sched`` carry their own assertions.
+The RTL and the testbenches carry concurrent assertions for the three invariants of
+the design. Every ECN output holds six distinct symbols in order of reliability
+(``a_out_distinct``, ``a_out_ordered`` and ``a_out_first_zero`` in ``vy_ecn``). A job
+reports success only with a zero syndrome accumulator (``a_syn_zero_acc`` and
+``a_success_zero``, which ``tb_top`` binds into ``vy_synd_acc`` and ``vy_sched_ctrl``),
+and the model checks H times the decision of every packet. The latency follows the
+formula (checked on every packet by the testbench). Handshakes, FIFOs and the stream
+order of ``vy_sched`` carry their own assertions.
 
 Formal proofs
 -------------
@@ -424,56 +426,140 @@ Formal proofs
 ``make formal`` runs every ``dv/formal/*/*.sby`` with SymbiYosys, four at a time, and
 prints one line per proof with its mode, depth, result and wall time. It fails when a
 proof fails, ends undecided or in error, runs past ten minutes, when a tool is missing
-or when no proof is found. A proof that fails on a listed known issue is named in
-``FORMAL_KNOWN_FAIL`` in the ``Makefile`` and reported apart.
+or when no proof is found. A proof that fails or does not finish on a listed known
+issue is named in ``FORMAL_KNOWN_FAIL`` in the ``Makefile`` and left out of the run.
+``scripts/run_formal.py --run-known`` runs it as well and reports its result apart.
 
 The properties of the RTL are written with ``VY_PROVE``, so each one is a concurrent
 assertion in every Verilator run and a clocked immediate assertion under ``FORMAL``.
 Each proof has a small harness in its folder that instantiates the units, holds the
 environment assumptions (reset in the first cycle and the input rules of the
 specification) and adds the properties that span more than one unit or need a
-reference. Those harness properties run only in the proofs.
+reference. In ``pages``, ``synd_out``, ``rrc`` and ``regs`` those harness properties
+run only in the proofs.
 
-=================  ============================================  =================  ===========  ==========================================
-proof              what it proves                                size               mode         what it leaves out
-=================  ============================================  =================  ===========  ==========================================
-``sel/sel6of16``   ``vy_sel6of16`` against ``select``: slot k    7 candidates       prove,       16 candidates, because the solver does not
-                   holds the best valid candidate left after     (``Cands``),       k-induction  finish the counting argument behind the
-                   slots 0 to k-1 with its value, ties to the    6-bit values       depth 4      ranks within ten minutes at full size.
-                   lower symbol, for any values and mask.                                        With fewer than six valid candidates only
-                   The check is in the harness, because the                                      the filled slots are checked. The enable
-                   selector stages are not reset and                                             is tied high, so the hold used by
-                   ``vy_vnp_lane`` leaves them unloaded for a                                    ``vy_vnp_lane`` and its 7-bit values are
-                   while after reset                                                             not covered.
-``pages/pages``    ``vy_ingest`` with ``vy_sched_ctrl``: every   full size          prove, PDR   The page data. The strobe-count memory
-                   channel page has exactly one owner (free,                                     and the selectors of ``vy_ingest`` are
-                   converting, queued or decoding), free plus                                    black boxes. Job state, aborts, timers,
-                   held pages equal two, a conversion takes a                                    the syndrome result and the output
-                   free page, and decodes start in the order                                     buffer are free inputs, which covers
-                   their pages became ready. Also the seven                                      more than ``vy_rrc`` and ``vy_synd`` can
-                   ``VY_PROVE`` lines of both units                                              do.
-``synd/synd_out``  ``vy_synd_out`` on ``m_axis``: every           28 payload         prove, PDR   The syndrome and the decisions. The end
-                   emitting end decision is taken with no        columns            (unbounded)  decisions come from free inputs under
-                   packet pending, gives one packet of all its   (``PayloadCols``,               the rules of ``vy_sched_ctrl``, so the
-                   payload beats and then its status beat, a     8-row profiles)                 link from a zero syndrome to SUCCESS is
-                   status-only beat never falls inside it,                                       not proved. The payload contents.
-                   SUCCESS appears exactly for a successful
-                   decision, TUSER marks the status beat, and
-                   with ready held high the packet leaves
-                   within 58 cycles. Also the four ``VY_PROVE``
-                   lines of the unit
-=================  ============================================  =================  ===========  ==========================================
+The ECN, selector and syndrome proofs keep their properties in checker modules next
+to the harness instead, also written with ``VY_PROVE``: ``vy_ecn_invariants``,
+``vy_sel6of16_contract``, ``vy_sel6of16_ranks``, ``vy_synd_acc_check`` and
+``vy_sched_ctrl_check``. The harness connects a checker to the internal signals of
+its unit by hierarchical reference, and the testbenches bind the same checker into
+the same unit, so every line is both proved and checked in simulation. ``tb_ecn``
+binds all three ECN and selector checkers, ``tb_cnp`` binds the ECN invariants and
+the selector contract into each of its 48 ECNs (the rank steps cost 4,096 terms per
+selector), and ``tb_top`` binds the two syndrome checkers.
+
+A proof can assume what another one proves. ``chformal -assert2assume`` turns the
+assertions of a checker into assumptions, and the ECN proof replaces the selector by
+free outputs (``cutpoint``) that follow ``vy_sel6of16_contract``. Note that a clocked
+check samples its signals one step late, so a bounded run must go one step past the
+last cycle it is meant to check. The ``cover`` tasks show that the checked outputs
+are reached within the depth.
+
+======================  ============================================  =================  ===========  ==========================================
+proof                   what it proves                                size               mode         what it leaves out
+======================  ============================================  =================  ===========  ==========================================
+``sel/sel6of16``        ``vy_sel6of16`` against ``select``            7 candidates       BMC depth 5  16 candidates, see below. With fewer than
+                        (``a_select``): slot k holds the best valid   (``Cands``),       (complete)   six valid candidates only the filled slots
+                        candidate left after slots 0 to k-1 with its  6-bit values                    are checked. The 7-bit values of
+                        value, ties to the lower symbol, for any                                      ``vy_vnp_lane``.
+                        enable, values and mask. Also the slot form
+                        that ``ecn`` assumes (every filled slot
+                        holds a valid candidate with its value and
+                        ranks ahead of the next, and with six or
+                        more valid candidates none left out ranks
+                        ahead of slot 5) and the rank steps of
+                        ``vy_sel6of16_ranks``
+``sel/sel6of16_full``   The same at 16 candidates, with the rank      16 candidates,     BMC depth    Does not finish, so it is listed in
+                        steps assumed in the contract task            6-bit values       5, known     ``FORMAL_KNOWN_FAIL`` and left out of
+                                                                                         failure      ``make formal``.
+``ecn/ecn``             ``vy_ecn`` for any two input lists with       full size          BMC depth 7  The selector, which follows its contract
+                        distinct symbols and nondecreasing LLRs:                         (complete),  as proved at 7 candidates. That every LLR
+                        every output holds six distinct symbols in                       cover        is the best sum of its symbol, which
+                        order of reliability, ties to the lower                                       ``tb_ecn`` checks against the model.
+                        symbol, and its first LLR is 0. Task
+                        ``rows`` proves that the six sums a0 + b_j
+                        reach six different present symbols,
+                        ``count`` that six or more symbols are then
+                        present, and ``output`` the invariants
+``pages/pages``         ``vy_ingest`` with ``vy_sched_ctrl``: every   full size          prove, PDR   The page data. The strobe-count memory and
+                        channel page has exactly one owner (free,                                     the selectors of ``vy_ingest`` are black
+                        converting, queued or decoding), free plus                                    boxes. Job state, aborts, timers, the
+                        held pages equal two, a conversion takes a                                    syndrome result and the output buffer are
+                        free page, and decodes start in the order                                     free inputs, which covers more than
+                        their pages became ready. Also the seven                                      ``vy_rrc`` and ``vy_synd`` can do.
+                        ``VY_PROVE`` lines of both units
+``synd/synd_acc``       ``vy_synd_acc`` with ``vy_sched_ctrl``: a     full size          prove,       That the accumulator equals H times the
+                        syndrome result comes exactly three cycles                       k-induction  decisions, and that the tested parity is
+                        after its zero test and is zero only when                        depth 8,     the one whose decisions are sent
+                        the accumulator of the tested parity holds                       cover        (``dec_end.dpar``). The model checks both
+                        all zeros, and an end decision with success,                                  on every packet. The retire and update
+                        or a held one, follows a zero result of the                                   streams are free, with iteration ends at
+                        running decode. With ``synd_out`` this gives                                  least three cycles apart and results only
+                        SUCCESS only with a zero accumulator                                          while a decode runs and no end decision
+                                                                                                      waits.
+``synd/synd_out``       ``vy_synd_out`` on ``m_axis``: every          28 payload         prove, PDR   The decisions and the payload contents.
+                        emitting end decision is taken with no        columns            (unbounded)  The end decisions come from free inputs
+                        packet pending, gives one packet of all its   (``PayloadCols``,               under the rules of ``vy_sched_ctrl``, and
+                        payload beats and then its status beat, a     8-row profiles)                 ``synd_acc`` proves their success flag.
+                        status-only beat never falls inside it,
+                        SUCCESS appears exactly for a successful
+                        decision, TUSER marks the status beat, and
+                        with ready held high the packet leaves
+                        within 58 cycles. Also the four ``VY_PROVE``
+                        lines of the unit
+======================  ============================================  =================  ===========  ==========================================
 
 The harness of ``pages`` checks the ready order against its own list of ready pages,
 from which a dropped page is removed, and the owner count through the state of both
 units, because no single module sees both sides.
 
-Not yet proved: the ECN invariant and the link from a zero syndrome accumulator to a
-SUCCESS status. For the ECN we tried a harness that holds the selector outputs to the
-contract of ``sel``, but neither k-induction nor PDR finished within five minutes,
-even with every input LLR below 4. The ECN invariant is therefore checked only in
-simulation, by ``a_out_distinct``, ``a_out_ordered`` and ``a_out_first_zero`` in
-``vy_ecn``.
+The ECN proof assumes the slot form of the selector contract rather than ``select``
+itself. An earlier harness that held the selector outputs to ``select`` did not
+finish within ten minutes, because the solver then has to derive the order of the
+six picks, which the slot form states directly. Both forms are proved together at 7
+candidates, and in simulation both are checked in every selector of ``tb_ecn`` and
+``tb_cnp``.
+
+At 16 candidates no run of the selector finished within ten minutes, on the 8-core
+machine shared with synthesis and layout runs (load about 20). The following were
+tried, each as a complete BMC:
+
+=============================================  ===========================================
+run                                            result
+=============================================  ===========================================
+``a_select`` alone, 6-bit values               past 11 minutes with yices, boolector,
+                                               bitwuzla, abc bmc3 and abc pdr
+``a_select`` alone, values of 1, 2 and 3 bits  past 7 minutes with yices
+rank steps, 6-bit values                       comparison order in 1 minute, monotone
+                                               step past 5 minutes, successor step past
+                                               8 minutes, an added transitivity step past
+                                               5 minutes
+slot form with the rank steps assumed          fill and order past 8 minutes, the
+                                               best-candidate check 4.5 minutes for its
+                                               first step
+``a_select`` with the rank steps assumed       past 6 minutes
+slot form alone, 2-bit values                  past 9 minutes
+=============================================  ===========================================
+
+The hard part is the counting behind the ranks. A solver shows quickly that a
+superset has at least as many bits set, but not that the OR of six different
+one-hot vectors has at most six bits set.
+
+The last run of ``scripts/run_formal.py --jobs 4`` with ``sel/sel6of16_full`` left
+out, on the same shared machine, passed all seven proofs in 4.4 minutes. Tasks of one
+proof run side by side, so a proof takes as long as its slowest task.
+
+====================  ==============================================  ===========
+proof                 tasks                                           wall time
+====================  ==============================================  ===========
+``ecn/ecn``           rows 23 s, count 42 s, output 43 s, cover 25 s  44 s
+``pages/pages``       one                                             45 s
+``regs/vy_regs``      prove 84 s, progress 93 s                       94 s
+``rrc/vy_rrc``        prove 79 s, cover 260 s                         261 s
+``sel/sel6of16``      ranks 40 s, contract 104 s                      105 s
+``synd/synd_acc``     prove 56 s, cover 66 s                          67 s
+``synd/synd_out``     one                                             18 s
+====================  ==============================================  ===========
 
 The proofs of ``vy_rrc`` and ``vy_regs`` have their own tables, because they list more properties.
 

@@ -24,11 +24,14 @@ module tb_cnp;
   // Properties of the ECN and selector proofs in every ECN. The rank steps of the
   // selector proof run in tb_ecn only, because they cost 4,096 terms per selector.
   bind vy_ecn vy_ecn_invariants u_invariants (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .valid_i    (valid_o),
-    .list_i     (c_o),
-    .first_llr_i(sel_llr[0])
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .row_i         (sym_q[0]),
+    .merged_valid_i(valid_q[1]),
+    .present_i     (present_q),
+    .valid_i       (valid_o),
+    .list_i        (c_o),
+    .first_llr_i   (sel_llr[0])
   );
 
   bind vy_sel6of16 vy_sel6of16_contract #(

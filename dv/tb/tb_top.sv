@@ -166,16 +166,16 @@ module tb_top;
   );
 
   bind vy_sched_ctrl vy_sched_ctrl_check u_ctrl_check (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .dec_start_i    (dec_start_o),
-    .syn_valid_i    (syn_valid_i),
-    .syn_zero_i     (syn_zero_i),
-    .dec_end_valid_i(dec_end_valid_o),
-    .dec_end_i      (dec_end_o),
-    .busy_i         (busy_q),
-    .hold_i         (hold_q),
-    .hold_success_i (hold_success_q)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .dec_start_i      (dec_start_o),
+    .syn_valid_i      (syn_valid_i),
+    .syn_zero_i       (syn_zero_i),
+    .dec_end_valid_i  (dec_end_valid_o),
+    .dec_end_success_i(dec_end_o.success),
+    .busy_i           (busy_q),
+    .hold_i           (hold_q),
+    .hold_success_i   (hold_success_q)
   );
 
   // Setup sequence. Lines are "W addr data [resp]", "R addr data mask [resp]" and

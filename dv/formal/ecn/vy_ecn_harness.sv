@@ -1,6 +1,6 @@
-// Proof harness of vy_ecn. The selector is cut out and its outputs follow the
-// contract proved in dv/formal/sel, so this proof covers the sums, the merge and
-// the valid pipeline.
+// Proof harness of vy_ecn. The selector is cut out and its outputs follow the slot
+// form of its contract, so this proof covers the sums, the merge and the valid
+// pipeline.
 module vy_ecn_harness
   import vy_pkg::*;
 (

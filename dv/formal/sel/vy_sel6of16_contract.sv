@@ -94,17 +94,17 @@ module vy_sel6of16_contract
   // The same contract slot by slot: every filled slot holds a valid candidate with
   // its value, each slot ranks ahead of the next, and with six or more valid
   // candidates none left out ranks ahead of slot 5
-  localparam int unsigned CountW = $clog2(Cands + 1);
+  localparam int unsigned ValidCountW = $clog2(Cands + 1);
 
-  logic [CountW-1:0] valid_count;
-  logic              fill_ok;
-  logic              order_ok;
-  logic              best_ok;
+  logic [ValidCountW-1:0] valid_count;
+  logic                   fill_ok;
+  logic                   order_ok;
+  logic                   best_ok;
 
   always_comb begin
     valid_count = '0;
     for (int x = 0; x < Cands; x++) begin
-      valid_count = valid_count + CountW'(valid_s2_q[x]);
+      valid_count = valid_count + ValidCountW'(valid_s2_q[x]);
     end
   end
 

@@ -2,13 +2,13 @@
 module vy_sched_ctrl_check
   import vy_pkg::*;
 (
-  input logic     clk_i,
-  input logic     rst_ni,
-  input logic     dec_start_i,
-  input logic     syn_valid_i,
-  input logic     syn_zero_i,
-  input logic     dec_end_valid_i,
-  input dec_end_t dec_end_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic dec_start_i,
+  input logic syn_valid_i,
+  input logic syn_zero_i,
+  input logic dec_end_valid_i,
+  input logic dec_end_success_i,
 
   // End decision waiting for the output buffer
   input logic busy_i,
@@ -31,7 +31,7 @@ module vy_sched_ctrl_check
     end
   end
 
-  `VY_PROVE(a_success_zero, !(dec_end_valid_i && dec_end_i.success) || result_zero_q)
+  `VY_PROVE(a_success_zero, !(dec_end_valid_i && dec_end_success_i) || result_zero_q)
 
   // A held success keeps its result, because no decode starts while it waits
   `VY_PROVE(a_hold_busy, !hold_i || busy_i)

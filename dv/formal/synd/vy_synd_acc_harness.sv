@@ -86,16 +86,16 @@ module vy_synd_acc_harness
   );
 
   vy_sched_ctrl_check u_ctrl_check (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .dec_start_i    (dec_start),
-    .syn_valid_i    (syn_valid),
-    .syn_zero_i     (syn_zero),
-    .dec_end_valid_i(dec_end_valid),
-    .dec_end_i      (dec_end),
-    .busy_i         (u_ctrl.busy_q),
-    .hold_i         (u_ctrl.hold_q),
-    .hold_success_i (u_ctrl.hold_success_q)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .dec_start_i      (dec_start),
+    .syn_valid_i      (syn_valid),
+    .syn_zero_i       (syn_zero),
+    .dec_end_valid_i  (dec_end_valid),
+    .dec_end_success_i(dec_end.success),
+    .busy_i           (u_ctrl.busy_q),
+    .hold_i           (u_ctrl.hold_q),
+    .hold_success_i   (u_ctrl.hold_success_q)
   );
 
   // Environment: reset first. Iteration ends are at least three cycles apart, as

@@ -94,7 +94,7 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2 | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
 | line and branch coverage of the RTL | 90 % each | lines 99.4 % (99.7 % with the four listed waivers), branches 97.8 % (98.9 %) | `make coverage` |
 | test-plan cover points hit | all | 33 of 33 | `make coverage` |
-| formal proofs | pass | 5 of 5 pass (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, `vy_sel6of16` at 7 candidates) | `make formal` |
+| formal proofs | pass | 7 of 7 pass (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) in 4.4 minutes. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
 | deliberate test mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived (the six rows in `vy_rrc` and `vy_regs` re-run on the final RTL, the other 24 in a full run before those two units changed); not in CI | `make mutants` |
 | cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
 | cells of the whole design | 0.7 to 1 million | 1,544,208 cells, 307,240 um2 of cells and macros | `make synth` |
@@ -130,11 +130,11 @@ checks of the release have not been run.
   (`cfg_i` to `event_o`), so internal unit boundaries need their own budgets.
 - The gate-level checks (the smoke case on the synthesized netlist, and reset from X
   in Icarus) have not been run.
-- The ECN invariant (six distinct symbols in order of reliability) has no formal proof.
-  It did not finish within five minutes at any size tried, and it is checked by
-  assertions in every simulation. The selector proof runs at 7 of its 16 candidates.
-  The rule that SUCCESS needs a zero syndrome accumulator is not proved, because
-  `vy_synd_acc` is in no proof harness.
+- The selector proof (`sel/sel6of16_full`) does not finish at 16 candidates within ten
+  minutes with any solver or value width tried, so it is listed in `FORMAL_KNOWN_FAIL`
+  and left out of `make formal`. The selector contract is proved at 7 candidates, and
+  the ECN invariants are proved at full size with the selector replaced by that
+  contract. At 16 candidates the contract is checked in every check-node simulation.
 - The job-flow model accepts a window of outcomes around some boundaries that
   `interface.rst` now fixes to the cycle (a timer expiry next to the last page, an
   error response in the cycle of the last page, an abort next to an iteration end).
