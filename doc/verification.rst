@@ -446,7 +446,11 @@ its unit by hierarchical reference, and the testbenches bind the same checker in
 the same unit, so every line is both proved and checked in simulation. ``tb_ecn``
 binds all three ECN and selector checkers, ``tb_cnp`` binds the ECN invariants and
 the selector contract into each of its 48 ECNs (the rank steps cost 4,096 terms per
-selector), and ``tb_top`` binds the two syndrome checkers.
+selector), and ``tb_top`` binds the two syndrome checkers. With the checkers bound,
+the check-node suite (18 tests) and the top-level cases ``smoke``, ``special_stop``,
+``latency``, ``jobs_abort``, ``jobs_reset``, ``race_abort_finish`` and
+``race_output`` were run and pass. The other top-level cases have not been run with
+them yet.
 
 A proof can assume what another one proves. ``chformal -assert2assume`` turns the
 assertions of a checker into assumptions, and the ECN proof replaces the selector by
