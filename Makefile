@@ -17,7 +17,8 @@ lint:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	sed 's#build/elab#$(BUILD)/elab#g' syn/elab.ys > $(BUILD)/elab/elab.ys
+	yosys -q -l $(BUILD)/elab/yosys.log -s $(BUILD)/elab/elab.ys
 	$(PYTHON) syn/check_elab.py $(BUILD)/elab/yosys.log
 
 # The three suites run side by side, and the cases of each share one build

@@ -87,7 +87,7 @@ Third review
 ------------
 
 The job queue, the register read path and the first whole-design synthesis were
-reviewed with the same method. Rows 17 to 19 changed the block, row 20 is open.
+reviewed with the same method. Rows 17 to 20 changed the block.
 
 ===  ============================================  ========  ============================================  ==============================
 #    failing case                                  severity  fix                                           test or run
@@ -104,10 +104,10 @@ reviewed with the same method. Rows 17 to 19 changed the block, row 20 is open.
 19   The same-cycle rules could not be aimed at,   medium    ``interface.rst`` defines the cycle of every  race_* cases, both sides of
      because the document did not say when a                 compared event (creation, read complete,      each boundary
      register write acts or a timer expires.                 write execution, abort mark, timer expiry).
-20   The whole-design synthesis misses 425 MHz by  high      The input is still open. Registering it in    make synth (listed in the
-     284 ps. The input stream header feeds job               ``vy_ingest`` moves T_conv by one cycle, and  README's known issues)
-     creation in ``vy_rrc`` and the profile                  the specification, model and tests move with
-     counts in ``vy_regs`` in the same cycle, and            it. The ``vy_cnp`` buffer controls now have
-     the ``vy_cnp`` buffer read address drives 32            a register copy in every lane.
-     macros from one unbuffered net.
+20   The whole-design synthesis misses 425 MHz by  high      An input register in ``vy_ingest`` takes the  make synth (+197.3 ps);
+     284 ps. The input stream header feeds job               beat a cycle after the port (T_in = 1 in the  latency, race_* and flow_*
+     creation in ``vy_rrc`` and the profile                  latency formula, with the specification,      cases; check-node suite and
+     counts in ``vy_regs`` in the same cycle, and            model and race cases moved with it). Every    the early-control assertions
+     the ``vy_cnp`` buffer read address drives 32            ``vy_cnp_lane`` registers its own buffer      of ``vy_cnp``
+     macros from one unbuffered net.                         controls, computed a cycle ahead.
 ===  ============================================  ========  ============================================  ==============================

@@ -97,9 +97,9 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 | formal proofs | pass | 7 of 7 pass (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) in 4.4 minutes. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
 | deliberate test mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived (the six rows in `vy_rrc` and `vy_regs` re-run on the final RTL, the other 24 in a full run before those two units changed); not in CI | `make mutants` |
 | cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
-| cells of the whole design | 0.7 to 1 million | 1,558,806 cells, 308,560 um2 of cells and macros | `make synth` |
+| cells of the whole design | 0.7 to 1 million | 1,560,124 cells, 308,560 um2 of cells and macros | `make synth` |
 | macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
-| setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | -322.6 ps (TNS -9,892 ps), hold +54.7 ps | `make synth` |
+| setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | +197.3 ps (TNS 0), hold +54.7 ps; worst path `rd_rsp_i` to the live-job count of `vy_regs` | `make synth` |
 | `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
 
 Place and route ran for `vy_vnp_lane` only (see the known issues). The gate-level
@@ -107,14 +107,7 @@ checks of the release have not been run.
 
 ## Known issues
 
-- The synthesized design misses 425 MHz by 322.6 ps before placement. All 119
-  failing endpoints are in `vy_rrc`, `vy_regs` and `vy_ingest`, because the input
-  stream header (`s_axis_tuser_i`) reaches job creation in `vy_rrc` and the profile
-  and counter updates in `vy_regs` through `vy_ingest` in one cycle. The fix is a
-  register stage on the input in `vy_ingest`, which moves T_conv and the cycle of
-  every event counted from a first beat by one, so the specification, the model and
-  the race cases move with it.
-- The design is 1.54 million cells against the architecture's 0.7 to 1 million. The
+- The design is 1.56 million cells against the architecture's 0.7 to 1 million. The
   16 `vy_cnp_lane` instances take 743,000 (26,000 in their three ECNs and 20,000 in
   the lane's delay lines and coefficient logic each), the decision copies and output
   buffer of `vy_synd_dec` 128,000 as flops, and the per-column row lists of
