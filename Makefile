@@ -81,17 +81,20 @@ synth-part-%:
 	perl -0pe 's/\b(vy_\w+_lane) #\(.*?\n  \)/$$1/gs' \
 	  $(SYNTH_DIR)/$*/results/asap7/$*/base/1_2_yosys.v > $(SYNTH_DIR)/$*/netlist.v
 
-# Place and route, unit by unit from the same configuration and SDC
+# Place and route, unit by unit from the same configuration and SDC. With make -j
+# the units run side by side, and a layout can take several gigabytes of memory.
 PNR_UNITS ?= vy_vnp_lane vy_cnp_lane vy_ingest vy_mem vy_rrc vy_regs vy_sched vy_synd
+PNR_FLOW   = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$*
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
+# The flow makefile runs with -j1 whatever make was given, because under a job
+# server it reaches 2_floorplan.sdc before the floorplan step has written the file
+# it is copied from, and that file has no rule of its own
 pnr-%:
 	mkdir -p $(abspath $(BUILD))/pnr_$*
-	cd $(abspath $(BUILD))/pnr_$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  DESIGN_NAME=$* NUM_CORES=$(JOBS) finish > flow.log 2>&1
-	cd $(abspath $(BUILD))/pnr_$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  DESIGN_NAME=$* RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl run > pnr_sta.log 2>&1
+	cd $(abspath $(BUILD))/pnr_$* && $(PNR_FLOW) NUM_CORES=$(JOBS) finish > flow.log 2>&1
+	cd $(abspath $(BUILD))/pnr_$* && $(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl run > pnr_sta.log 2>&1
 	$(PYTHON) syn/check_pnr.py $(abspath $(BUILD))/pnr_$* $*
 
 # Fixed point against floating-point EMS at its own best offsets, step 2, 2,000
