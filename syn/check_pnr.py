@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Read a finished layout's figures and fail on any violation or missing report."""
+import json
 import pathlib
 import re
 import sys
@@ -10,40 +11,96 @@ def fail(message):
     sys.exit(1)
 
 
+def seconds(stamp):
+    """Turn a step time of the form [h:]min:sec into seconds."""
+    total = 0.0
+    for part in stamp.split(":"):
+        total = total * 60 + float(part)
+    return total
+
+
+def flow_usage(logs):
+    """Sum the step times and take the largest peak memory from the flow's step logs."""
+    run_time = 0.0
+    peak_kb = 0
+    untimed = []
+    for log in sorted(logs.glob("[0-9]_*.log")):
+        text = log.read_text(errors="replace")
+        stamps = re.findall(r"^Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB",
+                            text, re.M)
+        if not stamps:
+            untimed.append(log.name)
+            continue
+        for stamp, memory in stamps:
+            run_time += seconds(stamp)
+            peak_kb = max(peak_kb, int(memory))
+    return run_time, peak_kb, untimed
+
+
 def main(build, design):
     build = pathlib.Path(build)
     drc = build / f"reports/asap7/{design}/base/5_route_drc.rpt"
     sta = build / "pnr_sta.log"
-    for path in (drc, sta):
+    metrics = build / f"logs/asap7/{design}/base/6_report.json"
+    logs = build / f"logs/asap7/{design}/base"
+    for path in (drc, sta, metrics):
         if not path.is_file():
             fail(f"missing {path}")
     violations = len(re.findall(r"^\s*violation type", drc.read_text(), re.M))
     text = sta.read_text()
+
+    # Slack per corner and check
     slacks = {}
+    paths = {}
     for block in re.split(r"^VY_CORNER ", text, flags=re.M)[1:]:
         head, _, body = block.partition("\n")
         corner, check = head.split()
-        groups = re.findall(r"^(\w+)\s+(-?[\d.]+)$", body.split("VY_")[0], re.M)
+        table, _, rest = body.partition("VY_")
+        groups = re.findall(r"^(\w+)\s+(-?[\d.]+)$", table, re.M)
         if not groups:
             fail(f"no slack for {check} at {corner} in {sta}")
         slacks[(corner, check)] = min(float(value) for _, value in groups)
+        if rest.startswith("PATH"):
+            paths[(corner, check)] = rest.partition("\n")[2].strip()
     for corner in ("WC", "BC"):
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:
                 fail(f"no {check} slack at {corner} in {sta}")
     unrouted = re.search(r"^VY_UNROUTED (\d+)$", text, re.M)
-    cells = re.search(r"^VY_CELLS (\d+)$", text, re.M)
+    instances = re.search(r"^VY_CELLS (\d+)$", text, re.M)
     parasitics = re.search(r"^VY_PARASITICS (\w+)$", text, re.M)
-    if not (unrouted and cells and parasitics):
+    if not (unrouted and instances and parasitics):
         fail(f"unparsed {sta}")
-    print(f"{design}: {cells.group(1)} instances, {unrouted.group(1)} unrouted nets, "
-          f"{violations} router DRC violations, parasitics from {parasitics.group(1)}")
+
+    # Size from the final report
+    figures = json.loads(metrics.read_text())
+    keys = ("finish__design__instance__count__stdcell", "finish__design__instance__count__macros",
+            "finish__design__die__area", "finish__design__instance__utilization")
+    missing = [key for key in keys if key not in figures]
+    if missing:
+        fail(f"no {', '.join(missing)} in {metrics}")
+    cells, macros, die, utilization = (figures[key] for key in keys)
+
+    run_time, peak_kb, untimed = flow_usage(logs)
+    print(f"{design}: {cells} standard cells, {macros} macros, die {die:.0f} um2, "
+          f"utilization {100 * utilization:.0f} %, {instances.group(1)} instances with fill")
+    print(f"{design}: {unrouted.group(1)} unrouted nets, {violations} router DRC violations, "
+          f"parasitics from {parasitics.group(1)}")
     for (corner, check), value in sorted(slacks.items()):
         print(f"{design}: worst {check} slack at {corner} {value:.1f} ps")
-    bad = [f"{check} at {corner}" for (corner, check), value in slacks.items() if value < 0]
+    hours, rest = divmod(round(run_time), 3600)
+    print(f"{design}: flow run time {hours}:{rest // 60:02d}:{rest % 60:02d}, "
+          f"peak memory of a step {peak_kb / 2**20:.1f} GiB"
+          + (f", no time in {', '.join(untimed)}" if untimed else ""))
+
+    bad = [(corner, check) for (corner, check), value in slacks.items() if value < 0]
+    for corner, check in bad:
+        print(f"{design}: worst {check} path at {corner}")
+        print(paths.get((corner, check), "(no path in the log)"))
     if violations or int(unrouted.group(1)) or bad:
+        names = ", ".join(f"{check} at {corner}" for corner, check in bad) or "none"
         fail(f"{design} misses: {violations} DRC, {unrouted.group(1)} unrouted, "
-             f"negative slack {', '.join(bad) or 'none'}")
+             f"negative slack {names}")
     return 0
 
 

@@ -12,10 +12,12 @@ if {[file exists $spef]} {
 set_propagated_clock [all_clocks]
 
 foreach corner $::env(CORNERS) {
-  puts "VY_CORNER $corner setup"
-  report_checks -corner $corner -path_delay max -format slack_only -digits 1
-  puts "VY_CORNER $corner hold"
-  report_checks -corner $corner -path_delay min -format slack_only -digits 1
+  foreach {check delay} {setup max hold min} {
+    puts "VY_CORNER $corner $check"
+    report_checks -corner $corner -path_delay $delay -format slack_only -digits 1
+    puts "VY_PATH $corner $check"
+    report_checks -corner $corner -path_delay $delay -fields {fanout cap slew} -digits 1
+  }
 }
 
 set unrouted 0
