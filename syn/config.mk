@@ -37,3 +37,9 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY    = 0.6
+
+# vy_ingest is past the size a layout takes here, so it is laid out by its lane
+# selector at the width of the channel LLRs (LlrW)
+ifeq ($(DESIGN_NAME),vy_sel6of16)
+export VERILOG_TOP_PARAMS = W 6
+endif
