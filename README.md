@@ -77,7 +77,10 @@ synthesized as three parts in parallel, `vy_cnp_lane` and `vy_vnp_lane` once eac
 the top with the lanes as black boxes, and the linked netlist is timed at 425 MHz at
 the slow corner. `make pnr` runs the stock OpenROAD flow to a routed layout for each
 unit in `PNR_UNITS` from the one `syn/config.mk` and `syn/constraint.sdc`, and checks
-routing, router DRC and setup and hold slack at the WC and BC corners. `make soak`
+routing, router DRC and setup and hold slack at the WC and BC corners. It also
+prints each layout's cells, die area, flow run time and the peak memory of its
+largest step, and the worst path of any check that misses. With `make -j` the units
+are laid out side by side, and one layout can take 6 GB or more. `make soak`
 runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy study.
 
 ## Measured results
