@@ -123,14 +123,25 @@ checks of the release have not been run.
   the lane's delay lines and coefficient logic each), the decision copies and output
   buffer of `vy_synd_dec` 128,000 as flops, and the per-column row lists of
   `vy_sched_tables` 72,000 as flops.
-- Place and route has run for `vy_vnp_lane` only. The first layout of `vy_ingest`
-  (26,600 cells) was stopped by the out-of-memory killer in detailed routing at 16 GB,
-  with a CI run on the same 24 GB machine. The other units are in `PNR_UNITS` but not
-  yet run. `vy_synd` (209,000 cells), `vy_sched` (about 90,000) and
-  `vy_cnp_lane` (46,000) are past the 40,000 cells a layout takes here and need
-  reduced sizes. With 30 % input and output delays on every port, the unit-level
-  timing of `vy_rrc` alone fails by 155.7 ps on combinational port-to-port paths
-  (`cfg_i` to `event_o`), so internal unit boundaries need their own budgets.
+- Place and route has run to the end for `vy_vnp_lane` only. Counted with their
+  submodules, most units are past the 40,000 cells a layout takes here. `make synth`
+  gives `vy_ingest` 119,942 cells (26,590 of its own and 5,834 in each of its sixteen
+  `vy_sel6of16` selectors), `vy_mem` 69,302 (28,529 of its own and 30,052 in its two
+  `vy_rotate` instances), `vy_sched` 90,568 and `vy_synd` 216,373 (`vy_synd_out`
+  47,736 and `vy_synd_acc` 33,078), and `vy_cnp_lane` is 46,000. The first layout of
+  `vy_ingest` whole was stopped by the out-of-memory killer in detailed routing at
+  16 GB, with a CI run beside it. We stopped the layout of `vy_mem` whole (81,301 standard cells and 176
+  macros in the flow) in macro placement, because its detailed routing would not fit
+  in memory beside the other runs (the router took 6.2 GB for the 18,482 cells of
+  `vy_vnp_lane`). `vy_ingest` is laid out by its lane selector instead, which
+  `syn/config.mk` sets to the 6-bit width `vy_ingest` uses. The first layout of the
+  selector was terminated from outside the flow in detailed routing. The lane count
+  is the package constant `Lanes`, so no unit can be laid out at fewer lanes as it
+  stands, and `vy_mem`, `vy_sched` and `vy_synd` have no lane-level module. The
+  other units are in `PNR_UNITS` but not yet run. With 30 % input and output delays
+  on every port, the unit-level timing of `vy_rrc` alone failed by 155.7 ps on
+  combinational port-to-port paths (`cfg_i` to `event_o`), which is why a unit placed
+  alone now keeps 20 % of the period on each side of its ports.
 - The gate-level checks (the smoke case on the synthesized netlist, and reset from X
   in Icarus) have not been run.
 - The ECN invariant (six distinct symbols in order of reliability) has no formal proof.
