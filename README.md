@@ -103,7 +103,7 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 | cells of the whole design | 0.7 to 1 million | 1,544,208 cells, 307,240 um2 of cells and macros | `make synth` |
 | macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
 | setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | -284.5 ps (TNS -15,310 ps), hold +54.7 ps | `make synth` |
-| `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
+| `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 18,482 cells and 4 macros on 7,116 um2, 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
 
 Place and route ran for `vy_vnp_lane` only (see the known issues). The gate-level
 checks of the release have not been run.
@@ -135,7 +135,8 @@ checks of the release have not been run.
   in memory beside the other runs (the router took 6.2 GB for the 18,482 cells of
   `vy_vnp_lane`). `vy_ingest` is laid out by its lane selector instead, which
   `syn/config.mk` sets to the 6-bit width `vy_ingest` uses. The first layout of the
-  selector was terminated from outside the flow in detailed routing. The lane count
+  selector was terminated from outside the flow in detailed routing, and it was not
+  started again because the machine stayed below 12 GB free. The lane count
   is the package constant `Lanes`, so no unit can be laid out at fewer lanes as it
   stands, and `vy_mem`, `vy_sched` and `vy_synd` have no lane-level module. The
   other units are in `PNR_UNITS` but not yet run. With 30 % input and output delays
