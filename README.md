@@ -77,7 +77,10 @@ synthesized as three parts in parallel, `vy_cnp_lane` and `vy_vnp_lane` once eac
 the top with the lanes as black boxes, and the linked netlist is timed at 425 MHz at
 the slow corner. `make pnr` runs the stock OpenROAD flow to a routed layout for each
 unit in `PNR_UNITS` from the one `syn/config.mk` and `syn/constraint.sdc`, and checks
-routing, router DRC and setup and hold slack at the WC and BC corners. `make soak`
+routing, router DRC and setup and hold slack at the WC and BC corners. It also
+prints each layout's cells, die area, flow run time and the peak memory of its
+largest step, and the worst path of any check that misses. With `make -j` the units
+are laid out side by side, and one layout can take 6 GB or more. `make soak`
 runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy study.
 
 ## Measured results
@@ -100,10 +103,11 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 | cells of the whole design | 0.7 to 1 million | 1,560,124 cells, 308,560 um2 of cells and macros | `make synth` |
 | macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
 | setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | +197.3 ps (TNS 0), hold +54.7 ps; worst path `rd_rsp_i` to the live-job count of `vy_regs` | `make synth` |
-| `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
+| `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 18,482 cells and 4 macros on 7,116 um2, 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
+| `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 8,243 cells and 5 macros on 4,602 um2, 0 unrouted nets, 0 router DRC violations, setup +952.1 ps (WC) and +1,177.3 ps (BC), hold +21.1 ps (WC) and +5.1 ps (BC), 35 minutes, 3.1 GiB | `make pnr PNR_UNITS=vy_regs` |
 
-Place and route ran for `vy_vnp_lane` only (see the known issues). The gate-level
-checks of the release have not been run.
+Place and route ran to the end for `vy_vnp_lane` and `vy_regs` only (see the known
+issues).
 
 ## Known issues
 
@@ -112,14 +116,30 @@ checks of the release have not been run.
   the lane's delay lines and coefficient logic each), the decision copies and output
   buffer of `vy_synd_dec` 128,000 as flops, and the per-column row lists of
   `vy_sched_tables` 72,000 as flops.
-- Place and route has run for `vy_vnp_lane` only. The first layout of `vy_ingest`
-  (26,600 cells) was stopped by the out-of-memory killer in detailed routing at 16 GB,
-  with a CI run on the same 24 GB machine. The other units are in `PNR_UNITS` but not
-  yet run. `vy_synd` (209,000 cells), `vy_sched` (about 90,000) and
-  `vy_cnp_lane` (46,000) are past the 40,000 cells a layout takes here and need
-  reduced sizes. With 30 % input and output delays on every port, the unit-level
-  timing of `vy_rrc` alone fails by 155.7 ps on combinational port-to-port paths
-  (`cfg_i` to `event_o`), so internal unit boundaries need their own budgets.
+- Place and route has run to the end for `vy_vnp_lane` and `vy_regs` only. The
+  first layout of `vy_rrc` (23,651 cells) was stopped by the out-of-memory killer
+  after 74 minutes, in the second pass of detailed routing at 11.3 GB with 6,911
+  violations left, so the unit is congested at the flow's default utilization. Counted with their
+  submodules, most units are past the 40,000 cells a layout takes here. `make synth`
+  gives `vy_ingest` 119,942 cells (26,590 of its own and 5,834 in each of its sixteen
+  `vy_sel6of16` selectors), `vy_mem` 69,302 (28,529 of its own and 30,052 in its two
+  `vy_rotate` instances), `vy_sched` 90,568 and `vy_synd` 216,373 (`vy_synd_out`
+  47,736 and `vy_synd_acc` 33,078), and `vy_cnp_lane` is 46,000. The first layout of
+  `vy_ingest` whole was stopped by the out-of-memory killer in detailed routing at
+  16 GB, with a CI run beside it. We stopped the layout of `vy_mem` whole (81,301 standard cells and 176
+  macros in the flow) in macro placement, because its detailed routing would not fit
+  in memory beside the other runs (the router took 6.2 GB for the 18,482 cells of
+  `vy_vnp_lane`). `vy_ingest` is laid out by its lane selector instead, which
+  `syn/config.mk` sets to the 6-bit width `vy_ingest` uses. The first layout of the
+  selector was terminated from outside the flow in detailed routing, and it was not
+  started again because the machine stayed below 12 GB free. The lane count
+  is the package constant `Lanes`, so no unit can be laid out at fewer lanes as it
+  stands, and `vy_mem`, `vy_sched` and `vy_synd` have no lane-level module. The
+  other units are in `PNR_UNITS` but not yet run, and `make pnr` with the default
+  list does not pass. With 30 % input and output delays
+  on every port, the unit-level timing of `vy_rrc` alone failed by 155.7 ps on
+  combinational port-to-port paths (`cfg_i` to `event_o`), which is why a unit placed
+  alone now keeps 20 % of the period on each side of its ports.
 - The gate-level checks (the smoke case on the synthesized netlist, and reset from X
   in Icarus) have not been run.
 - The selector proof (`sel/sel6of16_full`) does not finish at 16 candidates within ten
