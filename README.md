@@ -131,8 +131,8 @@ issues).
   in memory beside the other runs (the router took 6.2 GB for the 18,482 cells of
   `vy_vnp_lane`). `vy_ingest` is laid out by its lane selector instead, which
   `syn/config.mk` sets to the 6-bit width `vy_ingest` uses. The first layout of the
-  selector was terminated from outside the flow in detailed routing, and it was not
-  started again because the machine stayed below 12 GB free. The lane count
+  selector was stopped in detailed routing, with two violations left, when the
+  machine ran out of free memory, and it was not started again. The lane count
   is the package constant `Lanes`, so no unit can be laid out at fewer lanes as it
   stands, and `vy_mem`, `vy_sched` and `vy_synd` have no lane-level module. The
   other units are in `PNR_UNITS` but not yet run, and `make pnr` with the default
