@@ -6,7 +6,7 @@ TOP      := vy_nbldpc
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint elab test test-model test-cnp test-top coverage formal soak synth pnr mutants accuracy clean
+.PHONY: all lint elab test test-model test-cnp test-top coverage formal soak synth gate pnr mutants accuracy clean
 
 all: lint elab test
 
@@ -80,6 +80,31 @@ synth-part-%:
 	  DESIGN_NAME=$* NUM_CORES=$(JOBS) results/asap7/$*/base/1_2_yosys.v > flow.log 2>&1
 	perl -0pe 's/\b(vy_\w+_lane) #\(.*?\n  \)/$$1/gs' \
 	  $(SYNTH_DIR)/$*/results/asap7/$*/base/1_2_yosys.v > $(SYNTH_DIR)/$*/netlist.v
+
+# Gate-level checks on the netlist that make synth leaves (GATE_NETLIST can point at
+# another synth folder). A PASS line with zero latency deviation is required, because
+# the testbench skips the latency check under back-pressure.
+GATE_NETLIST ?= $(SYNTH_DIR)
+GATE_DIR     := $(abspath $(BUILD))/gate
+GATE_PARTS   := vy_cnp_lane vy_vnp_lane vy_nbldpc
+GATE_CELLS   := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+GATE_MACROS  := syn/models/fakeram_256x64.v syn/models/fakeregfile_128x64.v
+
+gate:
+	mkdir -p $(GATE_DIR)
+	@test $(words $(GATE_CELLS)) -eq 5 || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@for part in $(GATE_PARTS); do test -s $(GATE_NETLIST)/$$part/netlist.v || \
+	  { echo "gate: no netlist $(GATE_NETLIST)/$$part/netlist.v (run make synth)"; exit 1; }; done
+	$(PYTHON) dv/tb/run_top.py --build $(GATE_DIR) --jobs $(JOBS) --netlist $(GATE_NETLIST) smoke \
+	  | tee $(GATE_DIR)/smoke.log
+	grep -Eq '^PASS smoke: .* packets=([0-9]+)/\1 .* latency=[1-9][0-9]* checked 0 off' $(GATE_DIR)/smoke.log
+	$(PYTHON) dv/gate/x_lanes.py --out $(GATE_DIR)/x_lanes.v \
+	  $(foreach part,vy_cnp_lane vy_vnp_lane,$(part)=$(GATE_NETLIST)/$(part)/netlist.v)
+	iverilog -o $(GATE_DIR)/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.v $(GATE_CELLS) \
+	  $(GATE_MACROS) $(GATE_DIR)/x_lanes.v $(GATE_NETLIST)/vy_nbldpc/netlist.v \
+	  > $(GATE_DIR)/reset_build.log 2>&1 || { tail -20 $(GATE_DIR)/reset_build.log; exit 1; }
+	vvp -n $(GATE_DIR)/reset.vvp | tee $(GATE_DIR)/reset.log
+	grep -q '^PASS gate reset' $(GATE_DIR)/reset.log
 
 # Place and route, unit by unit from the same configuration and SDC
 PNR_UNITS ?= vy_vnp_lane vy_cnp_lane vy_ingest vy_mem vy_rrc vy_regs vy_sched vy_synd

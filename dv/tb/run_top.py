@@ -23,9 +23,16 @@ BASE_FLAGS = [
     "--binary", "--timing", "--assert", "-O3",
     "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
     "-Wno-fatal", "--top-module", "tb_top", "-o", "tb_top",
-    "-F", "rtl/vy_nbldpc.f", "-F", "dv/tb/tb_top.f",
 ]
+RTL_FILES = ["-F", "rtl/vy_nbldpc.f", "-F", "dv/tb/tb_top.f"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+# Gate-level build: the three synthesized parts, the ASAP7 cell models of the flow and
+# the macro models. The cells carry specify blocks, which Verilator ignores.
+NETLIST_PARTS = ("vy_cnp_lane", "vy_vnp_lane", "vy_nbldpc")
+CELL_MODELS = "platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v"
+MACRO_MODELS = ["syn/models/fakeram_256x64.v", "syn/models/fakeregfile_128x64.v"]
+GATE_FLAGS = ["-DVY_GATE", "-Wno-SPECIFYIGN", "-F", "dv/tb/tb_gate.f"]
 
 
 def lower_priority():
@@ -57,22 +64,47 @@ def build_env(build_dir):
     return env
 
 
-def newest_source():
+def newest_source(extra=()):
     sources = [path for folder in ("rtl", "dv/tb") for path in (ROOT / folder).rglob("*")
                if path.is_file() and path.suffix in (".sv", ".svh", ".f")]
-    return max(path.stat().st_mtime for path in sources)
+    return max(path.stat().st_mtime for path in [*sources, *extra])
+
+
+def gate_files(netlist):
+    """Cell models, macro models and netlists of a gate build, or an error text."""
+    flow_home = os.environ.get("FLOW_HOME")
+    if not flow_home:
+        return None, "FLOW_HOME is not set, so the ASAP7 cell models cannot be found"
+    cells = sorted(Path(flow_home).glob(CELL_MODELS))
+    if len(cells) != 5:
+        return None, f"expected 5 ASAP7 TT cell model files in {flow_home}, found {len(cells)}"
+    netlists = [Path(netlist).resolve() / part / "netlist.v" for part in NETLIST_PARTS]
+    missing = [str(path) for path in netlists if not path.is_file() or path.stat().st_size == 0]
+    if missing:
+        return None, f"no netlist {' '.join(missing)} (run make synth first)"
+    return [*cells, *(ROOT / model for model in MACRO_MODELS), *netlists], ""
 
 
 def build(build_dir, args):
-    obj = build_dir / ("tb_top_cov" if args.coverage else "tb_top")
+    if args.netlist:
+        files, error = gate_files(args.netlist)
+        if files is None:
+            return None, f"gate build: {error}"
+        obj = build_dir / "tb_gate"
+        flags = BASE_FLAGS + GATE_FLAGS + [str(path) for path in files]
+        netlists = files[-len(NETLIST_PARTS):]
+    else:
+        obj = build_dir / ("tb_top_cov" if args.coverage else "tb_top")
+        flags = BASE_FLAGS + RTL_FILES + (COVERAGE_FLAGS if args.coverage else [])
+        netlists = []
     binary = obj / "tb_top"
-    flags = BASE_FLAGS + (COVERAGE_FLAGS if args.coverage else [])
     stamp = obj / "flags.txt"
-    if (binary.is_file() and binary.stat().st_mtime > newest_source() and stamp.is_file()
+    if (binary.is_file() and binary.stat().st_mtime > newest_source(netlists) and stamp.is_file()
             and stamp.read_text() == " ".join(flags)):
         return binary, "up to date"
     command = ["verilator", "-j", str(args.jobs), *flags, "-Mdir", str(obj)]
-    log = build_dir / ("build_cov.log" if args.coverage else "build.log")
+    log = build_dir / ("build_gate.log" if args.netlist else
+                       "build_cov.log" if args.coverage else "build.log")
     code, output, seconds = run(command, args.build_timeout, log, build_env(build_dir))
     if code != 0:
         tail = " | ".join(line for line in output.splitlines()[-5:] if line.strip())
@@ -255,11 +287,15 @@ def main():
                         help="generators and simulations run at once, and build jobs")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage, one data file per case")
+    parser.add_argument("--netlist", metavar="DIR",
+                        help="run on the synthesized netlist in DIR/<part>/netlist.v instead of the RTL")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--gen-timeout", type=int, default=1800)
     parser.add_argument("--sim-timeout", type=int, default=3600)
     args = parser.parse_args()
     args.jobs = max(1, args.jobs)
+    if args.netlist and args.coverage:
+        parser.error("--netlist and --coverage cannot be combined")
 
     names = args.cases or [path.stem for path in sorted(CASES.glob("*.json")) if is_case(path)]
     if not names:
@@ -270,7 +306,8 @@ def main():
     build_dir = Path(args.build).resolve()
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
     (build_dir / "coverage").mkdir(exist_ok=True)
-    history_file = build_dir / ("case_times_cov.json" if args.coverage else "case_times.json")
+    history_file = build_dir / ("case_times_gate.json" if args.netlist else
+                                "case_times_cov.json" if args.coverage else "case_times.json")
     try:
         history = {name: times for name, times in json.loads(history_file.read_text()).items()
                    if isinstance(times, dict)}

@@ -151,7 +151,12 @@ module tb_top;
       .rresp_i  (axil_rresp)
   );
 
+`ifndef VY_GATE
   vy_cover u_cover (.clk_i(clk), .rst_ni(rst_n));
+`else
+  // A netlist keeps none of the signals that the cover points watch
+  $info("gate-level build: vy_cover and vy_cover_ecn are left out");
+`endif
 
   // Setup sequence. Lines are "W addr data [resp]", "R addr data mask [resp]" and
   // "P addr data mask", a read repeated until the masked value matches. Addresses and

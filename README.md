@@ -77,7 +77,9 @@ synthesized as three parts in parallel, `vy_cnp_lane` and `vy_vnp_lane` once eac
 the top with the lanes as black boxes, and the linked netlist is timed at 425 MHz at
 the slow corner. `make pnr` runs the stock OpenROAD flow to a routed layout for each
 unit in `PNR_UNITS` from the one `syn/config.mk` and `syn/constraint.sdc`, and checks
-routing, router DRC and setup and hold slack at the WC and BC corners. `make soak`
+routing, router DRC and setup and hold slack at the WC and BC corners. `make gate`
+runs the smoke case on the netlist that `make synth` leaves, and checks in Icarus
+Verilog 13 that the netlist leaves reset from X with every control output known. `make soak`
 runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy study.
 
 ## Measured results
