@@ -6,7 +6,7 @@ TOP      := vy_nbldpc
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint elab test test-model test-cnp test-top coverage formal soak synth gate pnr mutants accuracy clean
+.PHONY: all lint elab test test-model test-cnp test-top coverage formal soak synth gate gate-netlist gate-smoke gate-reset pnr mutants accuracy clean
 
 all: lint elab test
 
@@ -90,14 +90,20 @@ GATE_PARTS   := vy_cnp_lane vy_vnp_lane vy_nbldpc
 GATE_CELLS   := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 GATE_MACROS  := syn/models/fakeram_256x64.v syn/models/fakeregfile_128x64.v
 
-gate:
+gate: gate-reset gate-smoke
+
+gate-netlist:
 	mkdir -p $(GATE_DIR)
 	@test $(words $(GATE_CELLS)) -eq 5 || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	@for part in $(GATE_PARTS); do test -s $(GATE_NETLIST)/$$part/netlist.v || \
 	  { echo "gate: no netlist $(GATE_NETLIST)/$$part/netlist.v (run make synth)"; exit 1; }; done
+
+gate-smoke: gate-netlist
 	$(PYTHON) dv/tb/run_top.py --build $(GATE_DIR) --jobs $(JOBS) --netlist $(GATE_NETLIST) smoke \
 	  | tee $(GATE_DIR)/smoke.log
 	grep -Eq '^PASS smoke: .* packets=([0-9]+)/\1 .* latency=[1-9][0-9]* checked 0 off' $(GATE_DIR)/smoke.log
+
+gate-reset: gate-netlist
 	$(PYTHON) dv/gate/x_lanes.py --out $(GATE_DIR)/x_lanes.v \
 	  $(foreach part,vy_cnp_lane vy_vnp_lane,$(part)=$(GATE_NETLIST)/$(part)/netlist.v)
 	iverilog -o $(GATE_DIR)/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.v $(GATE_CELLS) \

@@ -540,3 +540,88 @@ shadow address, and seeds 1 to 5 cover every choice:
 The proof was run with ``sby -f dv/formal/regs/vy_regs.sby`` from the repository root,
 and the random run with seeds 1 to 5, all passing. ``make formal`` runs every
 ``dv/formal/*/*.sby``.
+
+Gate-level checks
+-----------------
+
+``make gate`` checks the netlist that ``make synth`` leaves in
+``BUILD/synth_vy_nbldpc/<part>/netlist.v``, where the parts are ``vy_cnp_lane``,
+``vy_vnp_lane`` and ``vy_nbldpc`` (the top with the lanes as black boxes).
+``GATE_NETLIST`` points it at another synthesis folder. It fails at once when a part's
+netlist or the ASAP7 cell models are missing. It runs two checks, ``make gate-reset``
+and then ``make gate-smoke``.
+
+Both simulators read the flow's TT cell models from
+``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (the five ``asap7sc7p5t_*_RVT_TT_*.v``
+files) and the macro models in ``syn/models``. The cell models are functional, but
+every flop is built from UDP tables, and its data and clock reach the UDP through the
+delayed nets of a ``$setuphold`` check in the cell's specify block. Verilator 5.052
+reads the UDPs and connects the delayed nets to the cell pins while it ignores the
+rest of the specify block (``-Wno-SPECIFYIGN``). Icarus does the same without
+``-gspecify``, and prints a ``sorry`` line for each edge-sensitive ``ifnone`` path,
+which is harmless. The flow's own ``dff.v`` and ``empty.v`` are not used, because
+``dff.v`` defines the ``DFFHQN`` cells a second time. The netlists use two flops,
+``DFFHQx4`` without reset and ``DFFASRHQNx1`` with the asynchronous reset. The clock
+reaches every flop and macro without a buffer, so a zero-delay simulation has no race
+between flops, and the testbenches drive the inputs at the falling edge.
+
+Reset from X
+~~~~~~~~~~~~
+
+``dv/gate/tb_gate_reset.v`` is a plain-Verilog testbench for Icarus, because Icarus
+cannot read the SystemVerilog testbench. Every flop and macro output of the netlist
+starts at X and every input is held at a known idle value (valids low, output and
+response ready high, data 0). Reset falls before the first clock edge and stays low
+for 16 cycles. The block then idles for 200 cycles, reads ``ID`` and writes
+``IRQ_ENABLE`` with its reset value. From the first clock edge to the end, a quarter
+cycle before each rising edge, the testbench checks:
+
+=======================================  ==============================================
+check                                    signals
+=======================================  ==============================================
+known (neither X nor Z)                  every valid and ready output,
+                                         ``m_axis_tlast_o``, ``irq_o``,
+                                         ``s_axil_bresp_o``, ``s_axil_rresp_o``
+low while ``rst_ni`` is low              every valid and ready output
+low                                      ``irq_o``
+high in every cycle after reset          ``rd_rsp_ready_o``
+``0x5659_0100`` with OKAY                the read of ``ID``
+OKAY                                     the write of ``IRQ_ENABLE``
+=======================================  ==============================================
+
+The expected levels are those of the reset section of ``interface.rst``. The check
+prints one ``PASS gate reset`` or ``FAIL gate reset`` line, and ``make gate-reset``
+fails without the ``PASS`` line.
+
+The 16 lanes are not simulated here. ``dv/gate/x_lanes.py`` writes a stand-in for each
+lane netlist with the same ports and X on every output. Icarus needs about 11 KB per
+cell to compile a netlist (measured on the two lane netlists), so the whole design
+would need about 17 GB, against about 6 GB without the lanes. A lane output that is
+X is never more known than the real lane's output, and the cells of the rest of the
+netlist never turn a known output unknown when an input becomes known, so a pass with
+the stand-ins also holds for the whole netlist. A failure caused by a stand-in would
+have to be run again on the whole netlist.
+
+Smoke case on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-smoke`` runs the ``smoke`` case through ``dv/tb/run_top.py --netlist``. The
+runner builds ``tb_top`` from ``dv/tb/tb_gate.f``, which holds ``vy_pkg`` for the port
+types and every testbench file except ``vy_cover.sv`` and ``vy_cover_ecn.sv``, with
+``VY_GATE`` defined, and adds the cell models, the macro models and the three
+netlists. The cover points watch signals inside the design that a netlist no longer
+has, so ``tb_top`` leaves ``vy_cover`` out under ``VY_GATE`` and says so in the build
+log (``gate-level build: vy_cover and vy_cover_ecn are left out``). The netlist carries
+none of the RTL's assertions. Every check of the testbench itself runs as in ``make
+test``: the scoreboard against the model, the latency check, the watchdog and the
+handshake checks of the bus models. ``make gate-smoke`` requires a ``PASS`` line with
+every expected packet received and a latency check of at least one packet with zero
+cycles of deviation, because the testbench skips the latency check under
+back-pressure.
+
+The gate build and its case times are kept apart from those of ``make test`` (in
+``BUILD/gate``).
+
+Results
+~~~~~~~
+
