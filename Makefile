@@ -89,6 +89,7 @@ GATE_DIR     := $(abspath $(BUILD))/gate
 GATE_PARTS   := vy_cnp_lane vy_vnp_lane vy_nbldpc
 GATE_CELLS   := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 GATE_MACROS  := syn/models/fakeram_256x64.v syn/models/fakeregfile_128x64.v
+GATE_BUILD_TIMEOUT ?= 10800
 
 gate: gate-reset gate-smoke
 
@@ -99,8 +100,8 @@ gate-netlist:
 	  { echo "gate: no netlist $(GATE_NETLIST)/$$part/netlist.v (run make synth)"; exit 1; }; done
 
 gate-smoke: gate-netlist
-	$(PYTHON) dv/tb/run_top.py --build $(GATE_DIR) --jobs $(JOBS) --netlist $(GATE_NETLIST) smoke \
-	  | tee $(GATE_DIR)/smoke.log
+	$(PYTHON) dv/tb/run_top.py --build $(GATE_DIR) --jobs $(JOBS) --netlist $(GATE_NETLIST) \
+	  --build-timeout $(GATE_BUILD_TIMEOUT) smoke | tee $(GATE_DIR)/smoke.log
 	grep -Eq '^PASS smoke: .* packets=([0-9]+)/\1 .* latency=[1-9][0-9]* checked 0 off' $(GATE_DIR)/smoke.log
 
 gate-reset: gate-netlist
