@@ -33,9 +33,8 @@ NETLIST_PARTS = ("vy_cnp_lane", "vy_vnp_lane", "vy_nbldpc")
 CELL_MODELS = "platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v"
 MACRO_MODELS = ["syn/models/fakeram_256x64.v", "syn/models/fakeregfile_128x64.v"]
 # The DFG passes and an optimizing C++ compile take hours on 1.5 million cells, so a
-# gate build leaves them out and runs slower instead. The lanes are hierarchical
-# blocks, so that their code is generated and compiled once rather than 16 times.
-GATE_FLAGS = ["-DVY_GATE", "-Wno-SPECIFYIGN", "-fno-dfg", "--hierarchical", "dv/tb/tb_gate.vlt",
+# gate build leaves them out and runs slower instead.
+GATE_FLAGS = ["-DVY_GATE", "-Wno-SPECIFYIGN", "-fno-dfg",
               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0", "-F", "dv/tb/tb_gate.f"]
 
 
