@@ -597,10 +597,10 @@ The 16 lanes are not simulated here. ``dv/gate/x_lanes.py`` writes a stand-in fo
 lane netlist with the same ports and X on every output. Icarus needs about 11 KB per
 cell to compile a netlist (measured on the two lane netlists), so the whole design
 would need about 17 GB, against about 6 GB without the lanes. A lane output that is
-X is never more known than the real lane's output, and the cells of the rest of the
-netlist never turn a known output unknown when an input becomes known, so a pass with
-the stand-ins also holds for the whole netlist. A failure caused by a stand-in would
-have to be run again on the whole netlist.
+X is never more known than the real lane's output, and the gate primitives and flop
+tables of the cell models never make an output less known when an input becomes
+known. A pass with the stand-ins therefore also holds for the whole netlist. A
+failure that comes from a stand-in would have to be run again on the whole netlist.
 
 Smoke case on the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -620,8 +620,35 @@ cycles of deviation, because the testbench skips the latency check under
 back-pressure.
 
 The gate build and its case times are kept apart from those of ``make test`` (in
-``BUILD/gate``).
+``BUILD/gate``). Verilator's DFG optimizations are off (``-fno-dfg``) and the
+generated C++ is compiled at ``-O0``. On the ``vy_vnp_lane`` netlist alone (17,000
+cells), these halve the verilation time (12 s against 24 s) and make the C++ compile
+ten times faster, and the simulation is slower in exchange. ``GATE_BUILD_TIMEOUT``
+(three hours by default) limits the build.
 
 Results
 ~~~~~~~
 
+The checks ran on two netlists, one of the RTL before the input register of
+``vy_ingest`` was added (with the model of that RTL) and one of the RTL with it:
+
+==============  ==============================  ============================================  ===================
+input register  run                             result                                        make target
+==============  ==============================  ============================================  ===================
+before          reset from X, lanes as X        PASS, 227 cycles checked, 2 min 57 s for the  ``make gate-reset``
+                stand-ins                       whole target, 5.6 GB peak
+before          smoke case, Verilator with the  not built: verilation had not finished after  ``make gate-smoke``
+                default passes and ``-Os``      40 minutes at 9.0 GB and was stopped
+with            reset from X, lanes as X        PASS, 227 cycles checked, about 3 min         ``make gate-reset``
+                stand-ins
+with            smoke case, Verilator with      not built: the block builds could not find    ``make gate-smoke``
+                ``-fno-dfg``, ``-O0`` and the   the include files of the testbench, and the
+                lanes as hierarchical blocks    first verilation (8.5 GB after 12 minutes)
+                                                was stopped by the out-of-memory killer of
+                                                the shared machine
+==============  ==============================  ============================================  ===================
+
+The flat build with ``-fno-dfg`` and ``-O0``, which ``make gate-smoke`` now runs, has
+not been run on the whole netlist. Icarus cannot take the smoke case instead. It stops
+at the first assignment pattern of ``vy_tb_pkg.sv`` (``'{default: 0}``), and a compile
+of the whole netlist would need about 17 GB.

@@ -32,8 +32,8 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 NETLIST_PARTS = ("vy_cnp_lane", "vy_vnp_lane", "vy_nbldpc")
 CELL_MODELS = "platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v"
 MACRO_MODELS = ["syn/models/fakeram_256x64.v", "syn/models/fakeregfile_128x64.v"]
-# The DFG passes and an optimizing C++ compile take hours on 1.5 million cells, so a
-# gate build leaves them out and runs slower instead.
+# With the DFG passes, verilation of the whole netlist ran past 40 minutes, and -Os
+# compiles ten times slower than -O0, so a gate build leaves both out.
 GATE_FLAGS = ["-DVY_GATE", "-Wno-SPECIFYIGN", "-fno-dfg",
               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0", "-F", "dv/tb/tb_gate.f"]
 

@@ -102,10 +102,12 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 | cells of the whole design | 0.7 to 1 million | 1,544,208 cells, 307,240 um2 of cells and macros | `make synth` |
 | macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
 | setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | -284.5 ps (TNS -15,310 ps), hold +54.7 ps | `make synth` |
+| synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass, on the netlists before and after the `vy_ingest` input register | `make gate-reset` |
+| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | not run: the Verilator build did not finish (see the known issues) | `make gate-smoke` |
 | `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
 
-Place and route ran for `vy_vnp_lane` only (see the known issues). The gate-level
-checks of the release have not been run.
+Place and route ran for `vy_vnp_lane` only (see the known issues). Of the gate-level
+checks, only the reset check has passed.
 
 ## Known issues
 
@@ -130,8 +132,11 @@ checks of the release have not been run.
   reduced sizes. With 30 % input and output delays on every port, the unit-level
   timing of `vy_rrc` alone fails by 155.7 ps on combinational port-to-port paths
   (`cfg_i` to `event_o`), so internal unit boundaries need their own budgets.
-- The gate-level checks (the smoke case on the synthesized netlist, and reset from X
-  in Icarus) have not been run.
+- The smoke case has not run on the synthesized netlist. With Verilator's default
+  passes, the build of the whole netlist was stopped after 40 minutes of verilation at
+  9.0 GB. A build with the lanes as hierarchical blocks was stopped by the
+  out-of-memory killer. `make gate-smoke` now builds the netlist flat without DFG
+  passes and compiles at `-O0`, which has not been run on the whole netlist.
 - The ECN invariant (six distinct symbols in order of reliability) has no formal proof.
   It did not finish within five minutes at any size tried, and it is checked by
   assertions in every simulation. The selector proof runs at 7 of its 16 candidates.
