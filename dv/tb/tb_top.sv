@@ -151,6 +151,7 @@ module tb_top;
       .rresp_i  (axil_rresp)
   );
 
+`ifndef VY_GATE
   vy_cover u_cover (
       .clk_i (clk),
       .rst_ni(rst_n)
@@ -180,6 +181,10 @@ module tb_top;
     .hold_i           (hold_q),
     .hold_success_i   (hold_success_q)
   );
+`else
+  // A netlist keeps none of the signals that the cover points and proof checkers watch
+  $info("gate-level build: vy_cover, vy_cover_ecn and the proof checkers are left out");
+`endif
 
   // Setup sequence. Lines are "W addr data [resp]", "R addr data mask [resp]" and
   // "P addr data mask", a read repeated until the masked value matches. Addresses and
