@@ -25,12 +25,16 @@ MAX_WAIVERS = 2
 # around the recorded line first, then anywhere in its file, then in its unit folder
 NEAR_LINES = 40
 
-# Memory of one top-level mutant build while it compiles, for the default build count
-BUILD_MEMORY = 2.5 * 2**30
+# Peak memory of one top-level mutant build with two compile jobs: Verilator takes
+# 0.8 GB, and each compiler about 0.4 to 0.6 GB on a group of the generated files
+BUILD_MEMORY = 1.5 * 2**30
 
 # The C++ is compiled without optimization: a mutant binary runs only one short case,
-# so compile time matters far more than simulation speed
-FAST_BUILD = ["-O1", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+# so compile time matters far more than simulation speed. The generated files are
+# concatenated into a fixed number of groups, because the default of one group per
+# compile job makes a single compiler take several GB.
+FAST_BUILD = ["-O1", "--output-groups", "8",
+              "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 TOP_FLAGS = ["--binary", "--timing", "--assert", *FAST_BUILD, "--x-assign", "unique",
              "--x-initial", "unique", "--timescale", "1ns/1ps", "-Wno-fatal",
              "--top-module", "tb_top", "-o", "tb_top", "-F", "rtl/vy_nbldpc.f", "-F", "dv/tb/tb_top.f"]
@@ -284,11 +288,12 @@ def top_vectors(source, build_dir, name, timeout):
 
 
 def unit_vectors(source, build_dir, bench, names, timeout):
+    # One folder per bench, because the two check-node benches share a generator
     generator = UNIT_GENERATORS[bench]
-    out = build_dir / "vectors" / generator.stem
+    out = build_dir / "vectors" / bench
     out.mkdir(parents=True, exist_ok=True)
     command = [sys.executable, str(source / generator), "--out", str(out), "--only", *sorted(names)]
-    code, output = run(command, source, timeout, build_dir / "vectors" / f"{generator.stem}.log")
+    code, output = run(command, source, timeout, build_dir / "vectors" / f"{bench}.log")
     made = {name: (None, f"vector generation failed: {log_tail(output, 1)}") for name in names}
     if code == 0 and (out / "manifest.txt").is_file():
         for line in (out / "manifest.txt").read_text().splitlines():
@@ -375,10 +380,11 @@ def run_test(binary, bench, name, vectors, seed, log, timeout, stop_early=False)
 
 def print_table(rows, results):
     print()
-    print(f"{'id':4s}  {'test':28s}  {'result':11s}  {'time':>6s}  detail")
+    print(f"{'id':4s}  {'test':28s}  {'result':11s}  {'build':>6s}  {'test':>6s}  detail")
     for row in rows:
-        result, detail, seconds = results[row["id"]]
-        print(f"{row['id']:4s}  {row['test']:28s}  {result:11s}  {seconds:5.0f}s  {detail}")
+        result, detail, build_seconds, test_seconds = results[row["id"]]
+        print(f"{row['id']:4s}  {row['test']:28s}  {result:11s}  {build_seconds:5.0f}s  "
+              f"{test_seconds:5.0f}s  {detail}")
 
 
 def main():
@@ -443,7 +449,10 @@ def main():
     sampler.start()
 
     cores = os.cpu_count() or 1
-    build_jobs = args.build_jobs or max(1, min(cores // 2, int(available_memory() // BUILD_MEMORY)))
+    # Verilator runs on one core for about a third of a build, so two builds per three
+    # cores keep the machine busy
+    build_jobs = args.build_jobs or max(1, min(cores * 2 // 3,
+                                               int(available_memory() // BUILD_MEMORY)))
     builder = Builder(build_env(build_dir), build_jobs, max(2, cores // build_jobs),
                       shlex.split(args.build_prefix), args.build_timeout)
     print(f"{len(rows)} rows, {args.jobs} in flight, {build_jobs} builds at once "
@@ -462,12 +471,16 @@ def main():
                    for bench in sorted(tests, key=lambda bench: bench != "top")}
     vector_jobs = {("top", name): pool.submit(top_vectors, source, build_dir, name, args.gen_timeout)
                    for name in sorted(tests.get("top", ()))}
-    unit_jobs = [pool.submit(unit_vectors, source, build_dir, bench, names, args.gen_timeout)
-                 for bench, names in tests.items() if bench != "top"]
-    vectors = {key: future.result() for key, future in vector_jobs.items()}
-    for bench, future in zip([bench for bench in tests if bench != "top"], unit_jobs):
-        for name, item in future.result().items():
-            vectors[(bench, name)] = item
+    unit_jobs = {bench: pool.submit(unit_vectors, source, build_dir, bench, names, args.gen_timeout)
+                 for bench, names in tests.items() if bench != "top"}
+
+    # Mutant builds start while the model is still writing the vectors
+    def vectors_of(bench, name):
+        if bench == "top":
+            return vector_jobs[(bench, name)].result()
+        return unit_jobs[bench].result()[name]
+
+    test_keys = [(bench, name) for bench, names in sorted(tests.items()) for name in sorted(names)]
 
     # Every named test must pass on the unchanged tree before a mutant can be judged
     def base_build(bench):
@@ -482,7 +495,7 @@ def main():
 
     def base_test(bench, name):
         binary, detail = base_build(bench)
-        item, problem = vectors[(bench, name)]
+        item, problem = vectors_of(bench, name)
         if binary is None or item is None:
             return None, problem or detail
         test_start = time.monotonic()
@@ -492,30 +505,29 @@ def main():
         print(f"base {bench}:{name}: {outcome} ({took:.0f} s) {detail}", flush=True)
         return (took if outcome == "pass" else None), detail
 
-    reference = {key: pool.submit(base_test, *key) for key in vectors}
+    reference = {key: pool.submit(base_test, *key) for key in test_keys}
 
     def judge(row):
         bench, name = bench_of(row["test"])
         file, number, note = places[row["id"]]
         if file is None:
-            return "not applied", note, 0.0
+            return "not applied", note, 0.0, 0.0
         tree = build_dir / row["id"]
         make_tree(source, tree)
         problem = apply_fault(tree, file, number, row)
         if problem:
-            return "not applied", problem, 0.0
-        # After the unchanged build, whose objects fill the compiler cache
-        if base_build(bench)[0] is None:
-            return "error", f"the unchanged tree does not build for {row['test']}", 0.0
+            return "not applied", problem, 0.0, 0.0
+        # Mutant builds do not wait for the unchanged one. Every generated file includes
+        # the model's root header, so the compiler cache cannot share their objects.
         binary, status, detail, build_seconds = builder.build(tree, bench)
         if binary is None:
-            return status, detail, build_seconds
+            return status, detail, build_seconds, 0.0
         took, problem = reference[(bench, name)].result()
         if took is None:
-            return "error", f"the unchanged tree fails {row['test']}: {problem}", 0.0
+            return "error", f"the unchanged tree fails {row['test']}: {problem}", build_seconds, 0.0
         limit = int(max(600, 10 * took))
         test_start = time.monotonic()
-        outcome, detail = run_test(binary, bench, name, vectors[(bench, name)][0], args.seed,
+        outcome, detail = run_test(binary, bench, name, vectors_of(bench, name)[0], args.seed,
                                    build_dir / "logs" / f"{row['id']}_{name}.log", limit,
                                    stop_early=True)
         shutil.copy(tree / f"build_{bench}.log", build_dir / "logs" / f"{row['id']}_build.log")
@@ -524,26 +536,27 @@ def main():
         result = {"pass": "survived", "fail": "killed"}.get(outcome, "error")
         if outcome in ("crash", "timeout"):
             detail = f"{outcome}: {detail}"
-        return result, detail, build_seconds + time.monotonic() - test_start
+        return result, detail, build_seconds, time.monotonic() - test_start
 
     # Top-level rows first, since their builds are the longest
     order = sorted(rows, key=lambda row: (bench_of(row["test"])[0] != "top", row["id"]))
     futures = {row["id"]: pool.submit(judge, row) for row in order}
     results = {}
     for row in order:
-        status, detail, seconds = futures[row["id"]].result()
+        status, detail, build_seconds, test_seconds = futures[row["id"]].result()
         if status == "survived" and row["id"] in waived:
             status, detail = "waived", f"{status}: {row['waiver']}"
-        results[row["id"]] = (status, detail, seconds)
-        print(f"{row['id']} {status}  {row['test']}  ({seconds:.0f} s)  {detail}", flush=True)
+        results[row["id"]] = (status, detail, build_seconds, test_seconds)
+        print(f"{row['id']} {status}  {row['test']}  (build {build_seconds:.0f} s, test "
+              f"{test_seconds:.0f} s)  {detail}", flush=True)
     pool.shutdown()
     sampler.done.set()
 
     print_table(rows, results)
     counts = {}
-    for status, _, _ in results.values():
+    for status, *_ in results.values():
         counts[status] = counts.get(status, 0) + 1
-    failed = sum(1 for status, _, _ in results.values() if status in FAILING)
+    failed = sum(1 for status, *_ in results.values() if status in FAILING)
     summary = ", ".join(f"{count} {status}" for status, count in sorted(counts.items()))
     print(f"summary: {summary}; {time.monotonic() - start:.0f} s with {args.jobs} in flight and "
           f"{build_jobs} builds at once; peak memory {sampler.peak / 2**30:.1f} GiB")
