@@ -56,13 +56,15 @@ check-node runner ``dv/cnp_tb/run_cnp.py`` generates its vectors while it builds
 ``tb_ecn`` and ``tb_cnp``, and then runs its tests on the same pool size.
 
 The critical path of ``make test`` is the Verilator build of ``tb_top`` followed by
-the simulation of ``random``. CI runs ``make lint elab test coverage formal
+the simulation of ``random``. CI runs ``make lint elab test coverage formal mutants
 COVERAGE=1``, so the suites run once, on coverage builds, and ``make coverage`` reports
 on their data. From a clean clone with an empty home folder, on the 8-core machine
-with one place-and-route run beside it, the whole of ``.ci/run`` took 14.9 minutes:
-about 2.5 for lint and elab, 9 for the suites (the coverage build of ``tb_top`` took
-334 s and the top-level cases 536 s in all), and about 3 for the report and the five
-proofs. The command has not been measured on an idle machine.
+with one place-and-route run beside it, the command without ``mutants`` took 14.9
+minutes: about 2.5 for lint and elab, 9 for the suites (the coverage build of
+``tb_top`` took 334 s and the top-level cases 536 s in all), and about 3 for the
+report and the five proofs. ``make mutants`` comes last and builds the top-level
+testbench once per top-level row (``doc/mutants.rst`` gives its time). The whole
+command has not been measured on an idle machine.
 
 When ``ccache`` is installed, both runners compile through it with the cache in the
 build folder (``CCACHE_DIR``), because CI runs with an empty home folder. A rebuild

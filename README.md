@@ -53,7 +53,7 @@ registers), `specification.rst` (arithmetic and schedule), `microarchitecture.rs
 The test command is
 
 ```
-make lint elab test coverage formal COVERAGE=1
+make lint elab test coverage formal mutants COVERAGE=1
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the design, and `make elab`
@@ -63,14 +63,14 @@ testbench against the Python model, with the suites and the top-level cases in
 parallel on one shared Verilator build. `make coverage` reports line and branch coverage per unit and the
 test plan's cover points. With `COVERAGE=1`, `make test` runs both testbenches on
 coverage builds and `make coverage` reports on that run, and without it `make
-coverage` runs the testbenches itself. `make formal` runs every SymbiYosys proof in `dv/formal`. `.ci/run`
+coverage` runs the testbenches itself. `make formal` runs every SymbiYosys proof in `dv/formal`.
+`make mutants` applies each of the 30 deliberate test mutants of `dv/mutants` to a copy
+of the tree, builds it and runs the test named for it, and fails on any mutant that
+survives without a waiver or cannot be run. `.ci/run`
 installs the Python packages (galois, pytest) and runs the test command. Verilator 5.052, slang, Yosys
 0.69, SymbiYosys and Python 3.11 with NumPy are expected on the path.
 
-More targets run outside CI. `make mutants` applies each of the 30 deliberate test
-mutants of `dv/mutants` to a copy of the tree and runs the test named for it. It is
-not in CI yet, because a run from an empty compiler cache takes about 50 minutes
-here (ccache, when installed, shortens later runs). `make synth` synthesizes the whole design (or one module
+More targets run outside CI. `make synth` synthesizes the whole design (or one module
 named by `SYNTH_TOP`) with the OpenROAD flow's Yosys step on ASAP7, with the RAM
 wrappers mapped to the platform's register-file and RAM macros. The whole design is
 synthesized as three parts in parallel, `vy_cnp_lane` and `vy_vnp_lane` once each and
@@ -145,9 +145,6 @@ checks of the release have not been run.
 - The model is 1.2 to 2 times faster than before, not fast enough for every generator
   to run in seconds. `worn_latency` takes about 90 s, because it decodes about 2,900
   candidate codewords to find its failing one.
-- `make mutants` is not in CI. A run from an empty compiler cache takes about 50
-  minutes here, because most rows need a build of the top-level testbench, and CI
-  would then run well past half an hour.
 - Mutant m17 (the reset value of `s2_last_q` in `vy_synd_acc`) is killed only by an
   assertion. No port shows the difference.
 - Stall rule 2 of the specification never binds, because rule 1 for the same row one
