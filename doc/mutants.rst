@@ -30,11 +30,25 @@ The table is committed before any mutant is run. A row leaves it only if its
 mutant does not build or its line is gone from the RTL. Later draws only add rows,
 and at most two rows may carry a waiver.
 
-The test of a row is chosen from the mutated line, not from the results. A line
-that only a soft-step read reaches (the first page of a step-1 read, a read request,
-a response counter) is judged by the cheapest job-script case that makes such a read,
-and a line of the commit engine by the commit-engine testbench, because the shipped
-profiles need no stalls and every top-level case commits them without error.
+The test of a row is chosen from the mutated line, not from the results. It is the
+cheapest test that reaches the line, because a top-level build costs about four
+minutes of CPU time and a unit testbench much less:
+
+- A line of ``vy_cnp``, ``vy_cnp_lane``, ``vy_ecn`` or ``vy_sel6of16`` is judged by the
+  check-node testbench, which checks every C2V list of the check node against the
+  model at random degrees (``cnp_random_degrees``), or every output list of one ECN
+  (``ecn_random``).
+- A line of the commit engine is judged by the commit-engine testbench, because the
+  shipped profiles need no stalls and every top-level case commits them without
+  error.
+- A line that only a soft-step read reaches (the first page of a step-1 read, a read
+  request, a response counter) is judged by ``jobs_read``, the shortest job-script case
+  that makes such a read. A line of the read timers needs a read that times out
+  (``jobs_timer``), and the decision-parity pipeline of ``vy_synd_dec`` a decode
+  that ends on parity 1 with a nonzero corrected count (``multistep``).
+- Every other line is on the path of a step-0 decode or of a register read, and is
+  judged by ``smoke`` (four codewords at step 0 with a setup script of register
+  accesses).
 
 How the lines are drawn
 -----------------------
@@ -103,20 +117,38 @@ is built for every testbench the table names and must pass every named test,
 because a mutant can only be judged against a test that passes.
 
 Every mutant is then copied into its own folder, applied, built and run on its test.
-A row whose test is a ``cnp`` or ``commit`` test builds only that unit testbench,
-which takes seconds. A top-level build takes about 90 s on an idle machine. Mutant
-builds use Verilator ``-O1`` and compile the C++ at ``-O0``, because each binary runs
-one short case. When ``ccache`` is installed the builds go through it with the cache
-in the build folder. The unchanged build fills the cache, and a mutant of one line
-then recompiles only the generated files that the change touches (8 of 46 compiler
-calls for a mutant in ``vy_sched_ctrl``).
+Mutant builds use Verilator ``-O1``, concatenate the generated C++ into eight groups
+and compile it at ``-O0``, because each binary runs one short case. A test is stopped
+at its first failed check, since that check decides the row and a broken design often
+leaves the testbench waiting out its long bounds.
+
+We measured one top-level mutant build (m06) step by step with ``/usr/bin/time -v``
+on the shared machine. CPU times there vary by about a third with the load.
+
+================================================  ==========  =================
+step                                              CPU time    peak memory of
+                                                              one process
+================================================  ==========  =================
+Verilator, on one thread                          55 to 80 s  0.8 GB
+C++ in eight groups, empty cache                  171 s       0.56 GB
+C++ with one compiler call per file, empty cache  185 s       0.38 GB
+C++ after the unchanged build filled the cache    227 s       0.39 GB
+================================================  ==========  =================
+
+The compiler cache does not help a mutant. Every generated file includes the
+precompiled header, which includes the root header of the model, and a change of one
+line changes that header (and 38 of the 106 generated files for m06). Only the three Verilator
+runtime files were reused. The runner still compiles through ``ccache`` when it is
+installed, with the cache in the build folder, because a second run of the same table
+reuses everything. Mutant builds do not wait for the unchanged build for the same
+reason.
 
 Several mutants are in flight at once (``--jobs``, the number of cores by default),
-and the builds among them are limited to ``--build-jobs``. By default that is half
-the cores or one build per 2.5 GB of free memory, whichever is less, and each build
-compiles with the remaining share of the cores. A top-level build needs about
-0.7 GB while Verilator runs, and the 2.5 GB per build leave room for its compilers,
-which have not been measured on their own. A simulation needs less than 20 MB.
+and the builds among them are limited to ``--build-jobs``. Verilator runs on one
+thread for about a third of a build, so by default two builds per three cores run at
+once, or one per 1.5 GB of free memory if that is fewer, each with two compile jobs or
+its share of the cores. On the 8-core machine that is five builds with two compile
+jobs each. A simulation needs less than 20 MB.
 
 The result of a row is:
 
