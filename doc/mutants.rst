@@ -31,8 +31,10 @@ mutant does not build or its line is gone from the RTL. Later draws only add row
 and at most two rows may carry a waiver.
 
 The test of a row is chosen from the mutated line, not from the results. It is the
-cheapest test that reaches the line, because a top-level build costs about four
-minutes of CPU time and a unit testbench much less:
+cheapest test that reaches the line and checks it most directly. The ECN and
+commit-engine testbenches build in seconds, the check-node testbench in about two
+thirds of the time of a top-level build, and a short case stops sooner than a long
+one when a mutant survives:
 
 - A line of ``vy_cnp``, ``vy_cnp_lane``, ``vy_ecn`` or ``vy_sel6of16`` is judged by the
   check-node testbench, which checks every C2V list of the check node against the
@@ -198,54 +200,60 @@ Results
 -------
 
 All 30 rows have been judged, and every one of them is killed. No row carries a
-waiver, so no equivalence proof was needed. The table below comes from one full run
-of ``scripts/run_mutants.py`` on the committed table.
+waiver, so no equivalence proof was needed. The table below comes from one run of
+``make mutants`` on the committed table, from an empty compiler cache and an empty
+home folder. The build and test columns are wall-clock seconds on a shared machine
+with three builds at once, so they show the spread rather than the cost of a row.
 
-The third column says which check failed first. Nine rows are caught first by an
+The last column says which check failed first. Eleven rows are caught first by an
 assertion of the design, which the testbenches run with ``--assert``. For m17 that
-assertion is the only witness: the mutant makes the syndrome unit report one
+assertion is the only witness. The mutant makes the syndrome unit report one
 spurious result four cycles after reset, ``vy_sched_ctrl`` drops it because no
 decode is running, and no port can see the difference.
 
-======  ==========================  ===========================================
-row     test                        first failed check
-======  ==========================  ===========================================
-m01     ``top:smoke``               ID register read in the setup script
-m02     ``top:jobs_read``           payload of the step-1 decode
-m03     ``top:jobs_timer``          the READ_TIMEOUT packet never comes
-m04     ``top:smoke``               assertion ``a_ch_port_free`` of ``vy_mem``
-m05     ``top:smoke``               payload of the first packet
-m06     ``top:smoke``               payload of the first packet
-m07     ``cnp:cnp_random_degrees``  assertion ``a_b_distinct`` of ``vy_ecn``
-m08     ``top:multistep``           status word (corrected count)
-m09     ``cnp:ecn_random``          ECN output list
-m10     ``cnp:cnp_random_degrees``  C2V list
-m11     ``top:jobs_read``           strobe offsets of the step-1 read request
-m12     ``top:jobs_read``           response-drop counter
-m13     ``top:jobs_read``           the step-1 read is never loaded
-m14     ``top:jobs_read``           no read request for step 1
-m15     ``cnp:cnp_random_degrees``  C2V list
-m16     ``top:smoke``               assertion ``a_ch_port_free`` of ``vy_mem``
-m17     ``top:smoke``               assertion ``a_syn_running`` of
-                                    ``vy_sched_ctrl``
-m18     ``commit:commit_random``    assertion ``a_base_fits`` of
-                                    ``vy_sched_commit``
-m19     ``cnp:cnp_random_degrees``  assertion ``a_b_distinct`` of ``vy_ecn``
-m20     ``commit:commit_random``    last-touch flag of an entry write
-m21     ``top:smoke``               the first packet never arrives
-m22     ``commit:commit_random``    error code of a valid profile
-m23     ``cnp:cnp_random_degrees``  assertion ``a_fwd_result_ready`` of
-                                    ``vy_cnp_lane``
-m24     ``top:smoke``               payload of the first packet
-m25     ``top:smoke``               status word
-m26     ``top:smoke``               assertion ``a_v2c_head_zero`` of
-                                    ``vy_vnp_lane``
-m27     ``top:smoke``               payload of the first packet
-m28     ``top:smoke``               payload of the first packet
-m29     ``top:smoke``               assertion ``a_ch_distinct`` of
-                                    ``vy_vnp_lane``
-m30     ``top:smoke``               status word
-======  ==========================  ===========================================
+======  ==========================  =====  ====  =========================================
+row     test                        build  test  first failed check
+======  ==========================  =====  ====  =========================================
+m01     ``top:smoke``               404    1     ID register read in the setup script
+m02     ``top:jobs_read``           292    18    payload of the step-1 decode
+m03     ``top:jobs_timer``          359    21    the READ_TIMEOUT packet never comes
+m04     ``top:smoke``               170    15    assertion ``a_ch_port_free`` of
+                                                 ``vy_mem``
+m05     ``top:smoke``               151    27    payload of the first packet
+m06     ``top:smoke``               238    5     payload of the first packet
+m07     ``cnp:cnp_random_degrees``  145    1     assertion ``a_b_distinct`` of ``vy_ecn``
+m08     ``top:multistep``           170    47    status word (corrected count)
+m09     ``cnp:ecn_random``          11     0     ECN output list
+m10     ``cnp:cnp_random_degrees``  161    2     C2V list
+m11     ``top:jobs_read``           140    9     strobe offsets of the step-1 read
+                                                 request
+m12     ``top:jobs_read``           515    101   response-drop counter
+m13     ``top:jobs_read``           212    47    the step-1 read is never loaded
+m14     ``top:jobs_read``           588    7     assertion ``a_req_queue`` of ``vy_rrc``
+m15     ``cnp:cnp_random_degrees``  181    1     C2V list
+m16     ``top:smoke``               440    9     assertion ``a_ch_port_free`` of
+                                                 ``vy_mem``
+m17     ``top:smoke``               190    1     assertion ``a_syn_running`` of
+                                                 ``vy_sched_ctrl``
+m18     ``commit:commit_random``    12     0     assertion ``a_base_fits`` of
+                                                 ``vy_sched_commit``
+m19     ``cnp:cnp_random_degrees``  300    1     assertion ``a_b_distinct`` of ``vy_ecn``
+m20     ``commit:commit_random``    49     1     last-touch flag of an entry write
+m21     ``top:smoke``               83     1     assertion ``a_ar_open`` of
+                                                 ``vy_regs_axil``
+m22     ``commit:commit_random``    36     1     error code of a valid profile
+m23     ``cnp:cnp_random_degrees``  240    1     assertion ``a_fwd_result_ready`` of
+                                                 ``vy_cnp_lane``
+m24     ``top:smoke``               330    16    payload of the first packet
+m25     ``top:smoke``               188    53    status word
+m26     ``top:smoke``               314    7     assertion ``a_v2c_head_zero`` of
+                                                 ``vy_vnp_lane``
+m27     ``top:smoke``               202    7     payload of the first packet
+m28     ``top:smoke``               283    27    payload of the first packet
+m29     ``top:smoke``               264    6     assertion ``a_ch_distinct`` of
+                                                 ``vy_vnp_lane``
+m30     ``top:smoke``               149    30    status word
+======  ==========================  =====  ====  =========================================
 
 That is 30 of 30 killed: 15 of 15 control rows and 15 of 15 datapath rows. Before
 the test column was reviewed, m02, m03, m08 and m13 survived ``smoke``. Each of them
@@ -253,14 +261,20 @@ needs something a step-0 case at 14 dB never does: a page of strobe 1 or later
 (m02, m13), a read that times out (m03), or a decode that ends on decision parity 1
 with a nonzero corrected count (m08).
 
-The full run was made with one build at a time (``--build-jobs 1``) on a machine
-shared with other builds, and took 34 minutes (2,042 s) with a peak memory of
-4.0 GB. An earlier run of the table took 62 minutes, and most of the difference
-is the compiler cache, which that run had already filled with the same mutants. Once a
-build had its slot, Verilator took 40 to 80 s to translate a top-level mutant and 4 s
-(warm cache) to 67 s (cold cache) to compile it with 8 jobs.
+Run time
+--------
 
-``make mutants`` on an otherwise idle 8-core machine, with four builds at once and
-an empty cache, has not been timed. From the figures above it should take 13 to 16
-minutes: 21 top-level builds of about 200 CPU seconds each, six check-node builds of
-about 80, and the simulations.
+The run above ran three builds at once (``--build-jobs 3``), on a machine shared with
+synthesis and place-and-route runs that kept the load at about 16 on its 8 cores. It took 42.5 minutes (2,549 s) and 4,648 s of CPU time (4,322 s
+user and 326 s system, from ``/usr/bin/time -v``), and the whole run peaked at
+4.8 GB. The unchanged builds took 321 s for ``tb_top``, 193 s for ``tb_cnp``, 46 s
+for ``tb_ecn`` and 14 s for ``tb_commit``, and their tests ran beside the mutant
+builds (``multistep`` was the longest at 190 s). Every ``tb_top`` or ``tb_cnp``
+build costs several minutes of CPU time (about four for ``tb_top``), and the 22 builds
+of ``tb_top`` and 6 of ``tb_cnp`` are nearly all of the run.
+
+On an idle 8-core machine the default is five builds at once, and the same CPU time
+spread over 8 cores is 9.7 minutes. We expect ``make mutants`` to take 10 to 13
+minutes there from an empty cache and to need about 8 GB at its peak, but neither
+figure has been measured. An earlier run of the table, one build at a time and with
+a warm cache, took 34 minutes.

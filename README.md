@@ -84,7 +84,7 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| `.ci/run` from a clean clone with an empty HOME | about half an hour | 14.9 minutes (lint, elab, test on coverage builds, coverage, formal) | `.ci/run` |
+| `.ci/run` from a clean clone with an empty HOME | about half an hour | 14.9 minutes for lint, elab, test on coverage builds, coverage and formal, measured before `mutants` joined the command | `.ci/run` |
 | latency deviation from the formula, every decode packet with ready held high | 0 cycles | 0 cycles on every decode packet of the cases with ready held high | `make test` |
 | default-profile iteration time | at most 352 cycles | 288 cycles (no stalls) | `make test` |
 | worn-profile iteration time | none | 432 cycles (no stalls) | `make test` |
@@ -95,7 +95,8 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 | line and branch coverage of the RTL | 90 % each | lines 99.4 % (99.7 % with the four listed waivers), branches 97.8 % (98.9 %) | `make coverage` |
 | test-plan cover points hit | all | 33 of 33 | `make coverage` |
 | formal proofs | pass | 5 of 5 pass (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, `vy_sel6of16` at 7 candidates) | `make formal` |
-| deliberate test mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived (the six rows in `vy_rrc` and `vy_regs` re-run on the final RTL, the other 24 in a full run before those two units changed); not in CI | `make mutants` |
+| deliberate test mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants` |
+| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 42.5 minutes with three builds at once on the loaded shared machine, 4,648 s of CPU time (9.7 minutes of 8 cores) and a peak of 4.8 GB, not timed on an idle machine | `make mutants` |
 | cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
 | cells of the whole design | 0.7 to 1 million | 1,544,208 cells, 307,240 um2 of cells and macros | `make synth` |
 | macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
@@ -145,6 +146,9 @@ checks of the release have not been run.
 - The model is 1.2 to 2 times faster than before, not fast enough for every generator
   to run in seconds. `worn_latency` takes about 90 s, because it decodes about 2,900
   candidate codewords to find its failing one.
+- `make mutants` has not been timed on an idle machine, so the time of the whole CI
+  command with it is not known. Each of its 28 builds of `tb_top` or `tb_cnp` costs
+  several minutes of CPU time, and the compiler cache cannot share their objects.
 - Mutant m17 (the reset value of `s2_last_q` in `vy_synd_acc`) is killed only by an
   assertion. No port shows the difference.
 - Stall rule 2 of the specification never binds, because rule 1 for the same row one
