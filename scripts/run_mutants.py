@@ -31,8 +31,8 @@ BUILD_MEMORY = 1.5 * 2**30
 
 # The C++ is compiled without optimization: a mutant binary runs only one short case,
 # so compile time matters far more than simulation speed. The generated files are
-# concatenated into a fixed number of groups, because the default of one group per
-# compile job makes a single compiler take several GB.
+# concatenated into eight groups whatever the number of compile jobs, which keeps one
+# compiler at about 0.6 GB.
 FAST_BUILD = ["-O1", "--output-groups", "8",
               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 TOP_FLAGS = ["--binary", "--timing", "--assert", *FAST_BUILD, "--x-assign", "unique",
