@@ -267,7 +267,7 @@ Run time
 The run above ran three builds at once (``--build-jobs 3``), on a machine shared with
 synthesis and place-and-route runs that kept the load at about 16 on its 8 cores. It took 42.5 minutes (2,549 s) and 4,648 s of CPU time (4,322 s
 user and 326 s system, from ``/usr/bin/time -v``), and the whole run peaked at
-4.8 GB. The unchanged builds took 321 s for ``tb_top``, 193 s for ``tb_cnp``, 46 s
+4.8 GiB. The unchanged builds took 321 s for ``tb_top``, 193 s for ``tb_cnp``, 46 s
 for ``tb_ecn`` and 14 s for ``tb_commit``, and their tests ran beside the mutant
 builds (``multistep`` was the longest at 190 s). Every ``tb_top`` or ``tb_cnp``
 build costs several minutes of CPU time (about four for ``tb_top``), and the 22 builds
@@ -275,6 +275,6 @@ of ``tb_top`` and 6 of ``tb_cnp`` are nearly all of the run.
 
 On an idle 8-core machine the default is five builds at once, and the same CPU time
 spread over 8 cores is 9.7 minutes. We expect ``make mutants`` to take 10 to 13
-minutes there from an empty cache and to need about 8 GB at its peak, but neither
+minutes there from an empty cache and to need about 8 GiB at its peak, but neither
 figure has been measured. An earlier run of the table, one build at a time and with
 a warm cache, took 34 minutes.
