@@ -32,9 +32,9 @@ and at most two rows may carry a waiver.
 
 The test of a row is chosen from the mutated line, not from the results. It is the
 cheapest test that reaches the line and checks it most directly. The ECN and
-commit-engine testbenches build in seconds, the check-node testbench in about two
-thirds of the time of a top-level build, and a short case stops sooner than a long
-one when a mutant survives:
+commit-engine testbenches build in less than a minute, the check-node testbench in
+about two thirds of the time of a top-level build, and a short case stops sooner
+than a long one when a mutant survives:
 
 - A line of ``vy_cnp``, ``vy_cnp_lane``, ``vy_ecn`` or ``vy_sel6of16`` is judged by the
   check-node testbench, which checks every C2V list of the check node against the
@@ -124,8 +124,9 @@ and compile it at ``-O0``, because each binary runs one short case. A test is st
 at its first failed check, since that check decides the row and a broken design often
 leaves the testbench waiting out its long bounds.
 
-We measured one top-level mutant build (m06) step by step with ``/usr/bin/time -v``
-on the shared machine. CPU times there vary by about a third with the load.
+We measured the top-level build of the unchanged tree, and then of mutant m06, step
+by step with ``/usr/bin/time -v`` on the shared machine. CPU times there vary by
+about a third with the load.
 
 ================================================  ==========  =================
 step                                              CPU time    peak memory of
@@ -139,8 +140,8 @@ C++ after the unchanged build filled the cache    227 s       0.39 GB
 
 The compiler cache does not help a mutant. Every generated file includes the
 precompiled header, which includes the root header of the model, and a change of one
-line changes that header (and 38 of the 106 generated files for m06). Only the three Verilator
-runtime files were reused. The runner still compiles through ``ccache`` when it is
+line changes that header (and 38 of the 106 generated files for m06). Only the three
+Verilator runtime files were reused. The runner still compiles through ``ccache`` when it is
 installed, with the cache in the build folder, because a second run of the same table
 reuses everything. Mutant builds do not wait for the unchanged build for the same
 reason.
