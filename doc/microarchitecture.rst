@@ -101,6 +101,12 @@ lane-local buffers of 72 words. Stall rule 3 guarantees that a layer's backward 
 merge work starts only after the layer before has finished its own, and that issue of
 layer L+2 starts after the last merge of layer L.
 
+The sequencer forms the buffer write and read controls (enables and addresses) one
+cycle before they are used, and every lane registers its own copy, so that the
+buffer macros of a lane are driven from local flops. We predict the read of a token
+start from the slot before it, which works because a layer is issued in consecutive
+cycles. A squash in the cycle of a read cannot stop it, but nothing uses the data.
+
 The ECN merges by symbol. For output symbol s, each row i of the 6 x 6 sum grid
 holds at most one sum with symbol s, at column j where ``B.sym[j] = A.sym[i] xor s``,
 so the merged value is the minimum of at most six one-hot selected sums. The shared
@@ -119,6 +125,30 @@ shifts and XORed into that row's checks. The channel hard decisions are captured
 from the first-touch reads of iteration 1. At the end decision the copy of the final
 iteration moves to the output buffer, which streams 2K payload beats and then the
 status beat.
+
+Input
+-----
+
+``vy_ingest`` puts every beat of ``s_axis`` into an input register before it looks
+at it. The header checks, job events and strobe-count writes work on the register's
+beat exactly as they would on a port beat, only one cycle later (T_in). TUSER and
+TDATA reach nothing but that register, which keeps the header decode and the job
+creation in ``vy_rrc`` and ``vy_regs`` out of the port's timing paths.
+
+The block takes the waiting beat unless the input stalls. It stalls while it is
+disabled, while the strobe-count memory is full (``mem_full_q``), in the cycle that
+ends an incomplete read for a page of another read (``switch_hold``), and in the
+cycle in which a loading read is discarded. ``s_axis_tready_o`` is high when the
+block is enabled and the register is empty or is being taken, so it depends on the
+stall of the current cycle but not on the port's own TVALID or TUSER. ``in_stall_o``
+is the stall itself, whether or not a beat waits, and freezes the read timers in
+``vy_rrc``. A beat left in the register when the block is disabled is taken after it
+is enabled again, and reset clears it.
+
+For example, if the last beat of a read is accepted in cycle E, the block takes it
+in E + 1, ends the read there and sets ``mem_full_q``. A beat that is valid in E + 1
+is still accepted and waits in the register, and TREADY then stays low until the
+conversion has read the whole memory.
 
 Jobs
 ----

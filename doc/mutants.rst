@@ -203,14 +203,22 @@ Results
 All 30 rows have been judged, and every one of them is killed. No row carries a
 waiver, so no equivalence proof was needed. The table below comes from one run of
 ``make mutants`` on the committed table, from an empty compiler cache and an empty
-home folder. The build and test columns are wall-clock seconds on a shared machine
-with three builds at once, so they show the spread rather than the cost of a row.
+home folder, on the RTL before the input register of ``vy_ingest`` and the registered
+buffer controls of ``vy_cnp``. The build and test columns are wall-clock seconds on a
+shared machine with three builds at once, so they show the spread rather than the
+cost of a row.
 
 The last column says which check failed first. Eleven rows are caught first by an
 assertion of the design, which the testbenches run with ``--assert``. For m17 that
 assertion is the only witness. The mutant makes the syndrome unit report one
 spurious result four cycles after reset, ``vy_sched_ctrl`` drops it because no
 decode is running, and no port can see the difference.
+
+Rows m19 and m23 were run again after the buffer controls of ``vy_cnp`` moved into
+registers in the lanes, and both are still killed. The write enable that m19 changes
+is now read only by the assertion that compares it with the registered copy, so that
+assertion (``a_v2c_we_early`` of ``vy_cnp``) is what fails. The other 28 rows have
+not been run on the RTL with both changes.
 
 ======  ==========================  =====  ====  =========================================
 row     test                        build  test  first failed check
