@@ -217,8 +217,9 @@ decode is running, and no port can see the difference.
 Rows m19 and m23 were run again after the buffer controls of ``vy_cnp`` moved into
 registers in the lanes, and both are still killed. The write enable that m19 changes
 is now read only by the assertion that compares it with the registered copy, so that
-assertion (``a_v2c_we_early`` of ``vy_cnp``) is what fails. The other 28 rows have
-not been run on the RTL with both changes.
+assertion (``a_v2c_we_early`` of ``vy_cnp``) is what fails. Rows m02, m13 and m24
+were run again on the RTL with both changes and fail the same checks as in the table.
+The other 25 rows have not been run on it.
 
 ======  ==========================  =====  ====  =========================================
 row     test                        build  test  first failed check

@@ -95,7 +95,7 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 | line and branch coverage of the RTL | 90 % each | lines 99.4 % (99.7 % with the four listed waivers), branches 97.8 % (98.9 %) | `make coverage` |
 | test-plan cover points hit | all | 33 of 33 | `make coverage` |
 | formal proofs | pass | 5 of 5 pass (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, `vy_sel6of16` at 7 candidates) | `make formal` |
-| deliberate test mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, in a full run before the input register of `vy_ingest` and the registered buffer controls of `vy_cnp` (m19 and m23 re-run after the second) | `make mutants` |
+| deliberate test mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, in a full run before the input register of `vy_ingest` and the registered buffer controls of `vy_cnp` (m19 and m23 re-run after the second, m02, m13 and m24 after both) | `make mutants` |
 | `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 42.5 minutes with three builds at once on the loaded shared machine, 4,648 s of CPU time (9.7 minutes of 8 cores) and a peak of 4.8 GiB, not timed on an idle machine | `make mutants` |
 | cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
 | cells of the whole design | 0.7 to 1 million | 1,558,806 cells, 308,560 um2 of cells and macros | `make synth` |
