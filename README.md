@@ -53,7 +53,7 @@ registers), `specification.rst` (arithmetic and schedule), `microarchitecture.rs
 The test command is
 
 ```
-make lint elab test coverage formal COVERAGE=1
+make lint elab test coverage formal mutants COVERAGE=1
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the design, and `make elab`
@@ -63,14 +63,14 @@ testbench against the Python model, with the suites and the top-level cases in
 parallel on one shared Verilator build. `make coverage` reports line and branch coverage per unit and the
 test plan's cover points. With `COVERAGE=1`, `make test` runs both testbenches on
 coverage builds and `make coverage` reports on that run, and without it `make
-coverage` runs the testbenches itself. `make formal` runs every SymbiYosys proof in `dv/formal`. `.ci/run`
+coverage` runs the testbenches itself. `make formal` runs every SymbiYosys proof in `dv/formal`.
+`make mutants` applies each of the 30 deliberate test mutants of `dv/mutants` to a copy
+of the tree, builds it and runs the test named for it, and fails on any mutant that
+survives without a waiver or cannot be run. `.ci/run`
 installs the Python packages (galois, pytest) and runs the test command. Verilator 5.052, slang, Yosys
 0.69, SymbiYosys and Python 3.11 with NumPy are expected on the path.
 
-More targets run outside CI. `make mutants` applies each of the 30 deliberate test
-mutants of `dv/mutants` to a copy of the tree and runs the test named for it. It is
-not in CI yet, because a run from an empty compiler cache takes about 50 minutes
-here (ccache, when installed, shortens later runs). `make synth` synthesizes the whole design (or one module
+More targets run outside CI. `make synth` synthesizes the whole design (or one module
 named by `SYNTH_TOP`) with the OpenROAD flow's Yosys step on ASAP7, with the RAM
 wrappers mapped to the platform's register-file and RAM macros. The whole design is
 synthesized as three parts in parallel, `vy_cnp_lane` and `vy_vnp_lane` once each and
@@ -89,7 +89,7 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| `.ci/run` from a clean clone with an empty HOME | about half an hour | 14.9 minutes (lint, elab, test on coverage builds, coverage, formal) | `.ci/run` |
+| `.ci/run` from a clean clone with an empty HOME | about half an hour | 14.9 minutes for lint, elab, test on coverage builds, coverage and formal, measured before `mutants` joined the command | `.ci/run` |
 | latency deviation from the formula, every decode packet with ready held high | 0 cycles | 0 cycles on every decode packet of the cases with ready held high | `make test` |
 | default-profile iteration time | at most 352 cycles | 288 cycles (no stalls) | `make test` |
 | worn-profile iteration time | none | 432 cycles (no stalls) | `make test` |
@@ -100,7 +100,8 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 | line and branch coverage of the RTL | 90 % each | lines 99.4 % (99.7 % with the four listed waivers), branches 97.8 % (98.9 %) | `make coverage` |
 | test-plan cover points hit | all | 33 of 33 | `make coverage` |
 | formal proofs | pass | 7 of 7 pass (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) in 4.4 minutes. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
-| deliberate test mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived (the six rows in `vy_rrc` and `vy_regs` re-run on the final RTL, the other 24 in a full run before those two units changed); not in CI | `make mutants` |
+| deliberate test mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, in a full run before the input register of `vy_ingest` and the registered buffer controls of `vy_cnp` (m19 and m23 re-run after the second, m02, m13 and m24 after both) | `make mutants` |
+| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 42.5 minutes with three builds at once on the loaded shared machine, 4,648 s of CPU time (9.7 minutes of 8 cores) and a peak of 4.8 GiB, not timed on an idle machine | `make mutants` |
 | cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
 | cells of the whole design | 0.7 to 1 million | 1,560,124 cells, 308,560 um2 of cells and macros | `make synth` |
 | macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
@@ -164,9 +165,9 @@ gate-level checks only the reset check has passed (see the known issues).
 - The model is 1.2 to 2 times faster than before, not fast enough for every generator
   to run in seconds. `worn_latency` takes about 90 s, because it decodes about 2,900
   candidate codewords to find its failing one.
-- `make mutants` is not in CI. A run from an empty compiler cache takes about 50
-  minutes here, because most rows need a build of the top-level testbench, and CI
-  would then run well past half an hour.
+- `make mutants` has not been timed on an idle machine, so the time of the whole CI
+  command with it is not known. Each of its 28 builds of `tb_top` or `tb_cnp` costs
+  several minutes of CPU time, and the compiler cache cannot share their objects.
 - Mutant m17 (the reset value of `s2_last_q` in `vy_synd_acc`) is killed only by an
   assertion. No port shows the difference.
 - Stall rule 2 of the specification never binds, because rule 1 for the same row one
