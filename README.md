@@ -169,6 +169,22 @@ gate-level checks only the reset check has passed (see the known issues).
   command with it is not known. Each of its 28 builds of `tb_top` or `tb_cnp` costs
   several minutes of CPU time, and the compiler cache cannot share their objects.
 - Mutant m17 (the reset value of `s2_last_q` in `vy_synd_acc`) is killed only by an
-  assertion. No port shows the difference.
+  assertion, because no port shows the difference. Mutant m19 (`v2c_we` in `vy_cnp`)
+  is killed only by an assertion too, because since the buffer controls of `vy_cnp`
+  are computed a cycle ahead, its line feeds only the assertions that compare the
+  early controls with the late ones. The row stays, because rows are never redrawn.
+- The job-flow model cannot see an input stall while the input register is empty.
+  It treats the input as possibly stalled from a read's last beat to the next accepted
+  beat, so its latest allowed timer expiry is late when the input goes idle. That
+  weakens the check of the read timer's freeze, and cannot fail falsely.
+- The testbench's check of the input ready rule reads `CTRL` at its fixed address and
+  allows three cycles for a `CTRL` write to take effect. It has not been shown to
+  fail on a faulty design.
+- No case leaves a beat in the input register while the block is disabled, so that
+  path (the beat is taken once the block is enabled again) is not simulated.
+- The reset check of the netlist replaces the 16 + 16 lane netlists by stand-ins that
+  drive X on every output, and holds every input at a known idle value. A pass holds
+  for the full netlist, because a stand-in is never more known than the real lane,
+  but X on input ports is not tried.
 - Stall rule 2 of the specification never binds, because rule 1 for the same row one
   iteration back is always 3 cycles stronger.
