@@ -166,12 +166,12 @@ no build     Verilator rejected the mutant, and the row must leave the table
 not applied  the old text was not found, and the row must be updated
 error        the build or the test crashed, or ran out of wall-clock time,
              for a reason other than a failed check, or the unchanged tree
-             failed the row's test
+             did not build or failed the row's test
 ===========  ===============================================================
 
 The runner prints one line per row as rows finish and a table of id, test, result,
 time and detail at the end, followed by ``N passed, N failed``. A row that survived
-without a waiver, was not applied or ended in an error is a failure, and any failure
+without a waiver, did not build, was not applied or ended in an error is a failure, and any failure
 makes the target fail. A build error or a time-out is never taken as a kill.
 
 Commit-engine testbench

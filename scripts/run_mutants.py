@@ -18,7 +18,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
-COPIED = ["rtl", "dv/tb", "dv/cnp_tb", "dv/mutants/commit_tb"]
+COPIED = ["rtl", "dv/tb", "dv/cnp_tb", "dv/formal", "dv/mutants/commit_tb"]
 MAX_WAIVERS = 2
 
 # A row's line may have moved since the draw: the old text is looked for this far
@@ -52,7 +52,7 @@ UNIT_GENERATORS = {"cnp": Path("dv/cnp_tb/gen_cnp_vectors.py"),
                    "commit": Path("dv/mutants/commit_tb/gen_commit_vectors.py")}
 
 # Results that fail the run unless the row carries a waiver
-FAILING = {"survived", "not applied", "error"}
+FAILING = {"survived", "not applied", "no build", "error"}
 
 # Lines of a simulation log that show a check of the testbench or the design failing
 CHECK_FAILED = re.compile(r"^(FAIL |RESULT \S+ FAIL)|ERROR|%Error|%Fatal|no progress", re.M)
@@ -520,9 +520,11 @@ def main():
         # Mutant builds do not wait for the unchanged one. Every generated file includes
         # the model's root header, so the compiler cache cannot share their objects.
         binary, status, detail, build_seconds = builder.build(tree, bench)
+        took, problem = reference[(bench, name)].result()
+        if binary is None and took is None:
+            return "error", f"the unchanged tree fails {row['test']}: {problem}", build_seconds, 0.0
         if binary is None:
             return status, detail, build_seconds, 0.0
-        took, problem = reference[(bench, name)].result()
         if took is None:
             return "error", f"the unchanged tree fails {row['test']}: {problem}", build_seconds, 0.0
         limit = int(max(600, 10 * took))
