@@ -39,11 +39,14 @@ TOP_FLAGS = ["--binary", "--timing", "--assert", *FAST_BUILD, "--x-assign", "uni
              "--x-initial", "unique", "--timescale", "1ns/1ps", "-Wno-fatal",
              "--top-module", "tb_top", "-o", "tb_top", "-F", "rtl/vy_nbldpc.f", "-F", "dv/tb/tb_top.f"]
 UNIT_BENCHES = {"ecn": "tb_ecn", "cnp": "tb_cnp", "commit": "tb_commit"}
+# Proof properties that the check-node testbenches bind into the units
+PROOF_CHECKERS = ["dv/formal/ecn/vy_ecn_invariants.sv", "dv/formal/sel/vy_sel6of16_contract.sv",
+                  "dv/formal/sel/vy_sel6of16_ranks.sv"]
 UNIT_SOURCES = {
     "ecn": ["rtl/pkg/vy_pkg.sv", "rtl/pkg/vy_gf_pkg.sv", "rtl/common/*.sv", "rtl/cnp/*.sv",
-            "dv/cnp_tb/tb_ecn.sv"],
+            *PROOF_CHECKERS, "dv/cnp_tb/tb_ecn.sv"],
     "cnp": ["rtl/pkg/vy_pkg.sv", "rtl/pkg/vy_gf_pkg.sv", "rtl/common/*.sv", "rtl/cnp/*.sv",
-            "dv/cnp_tb/tb_cnp.sv"],
+            *PROOF_CHECKERS, "dv/cnp_tb/tb_cnp.sv"],
     "commit": ["rtl/pkg/vy_pkg.sv", "rtl/pkg/vy_gf_pkg.sv", "rtl/sched/vy_sched_commit.sv",
                "dv/mutants/commit_tb/tb_commit.sv"],
 }
