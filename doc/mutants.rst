@@ -283,8 +283,7 @@ builds (``multistep`` was the longest at 190 s). Every ``tb_top`` or ``tb_cnp``
 build costs several minutes of CPU time (about four for ``tb_top``), and the 22 builds
 of ``tb_top`` and 6 of ``tb_cnp`` are nearly all of the run.
 
-On an idle 8-core machine the default is five builds at once, and the same CPU time
-spread over 8 cores is 9.7 minutes. We expect ``make mutants`` to take 10 to 13
-minutes there from an empty cache and to need about 8 GiB at its peak, but neither
-figure has been measured. An earlier run of the table, one build at a time and with
-a warm cache, took 34 minutes.
+In ``.ci/run`` from a clean clone, with five builds at once and an empty compiler
+cache, ``make mutants`` killed all 30 rows in 588 s (9.8 minutes) with a peak of
+7.2 GiB, while a gate-level Verilator build ran beside it at low priority. An earlier
+run of the table, one build at a time and with a warm cache, took 34 minutes.

@@ -63,8 +63,9 @@ with one place-and-route run beside it, the command without ``mutants`` took 14.
 minutes: about 2.5 for lint and elab, 9 for the suites (the coverage build of
 ``tb_top`` took 334 s and the top-level cases 536 s in all), and about 3 for the
 report and the five proofs. ``make mutants`` comes last and builds the top-level
-testbench once per top-level row (``doc/mutants.rst`` gives its time). The whole
-command has not been measured on an idle machine.
+testbench once per top-level row (``doc/mutants.rst`` gives its time). From a clean
+clone with an empty HOME, the whole command with ``mutants`` took 23.1 minutes, with a
+gate-level Verilator build running beside it at low priority.
 
 When ``ccache`` is installed, both runners compile through it with the cache in the
 build folder (``CCACHE_DIR``), because CI runs with an empty home folder. A rebuild

@@ -89,7 +89,7 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| `.ci/run` from a clean clone with an empty HOME | about half an hour | 14.9 minutes for lint, elab, test on coverage builds, coverage and formal, measured before `mutants` joined the command | `.ci/run` |
+| `.ci/run` from a clean clone with an empty HOME | about half an hour | 23.1 minutes for lint, elab, test on coverage builds, coverage, formal and mutants (a gate-level Verilator build ran beside it at low priority) | `.ci/run` |
 | latency deviation from the formula, every decode packet with ready held high | 0 cycles | 0 cycles on every decode packet of the cases with ready held high | `make test` |
 | default-profile iteration time | at most 352 cycles | 288 cycles (no stalls) | `make test` |
 | worn-profile iteration time | none | 432 cycles (no stalls) | `make test` |
@@ -97,11 +97,11 @@ runs the job-flow test on ten more seeds, and `make accuracy` runs the accuracy 
 | idle latency, default profile | formula | 265 + 288 I cycles | `make test` |
 | packets bit-exact against the model | all | all packets of every case | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2 | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
-| line and branch coverage of the RTL | 90 % each | lines 99.4 % (99.7 % with the four listed waivers), branches 97.8 % (98.9 %) | `make coverage` |
+| line and branch coverage of the RTL | 90 % each | lines 99.4 % (99.7 % with the four listed waivers), branches 97.7 % (98.7 %) | `make coverage` |
 | test-plan cover points hit | all | 33 of 33 | `make coverage` |
 | formal proofs | pass | 7 of 7 pass (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) in 4.4 minutes. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
-| deliberate test mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, in a full run before the input register of `vy_ingest` and the registered buffer controls of `vy_cnp` (m19 and m23 re-run after the second, m02, m13 and m24 after both) | `make mutants` |
-| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 42.5 minutes with three builds at once on the loaded shared machine, 4,648 s of CPU time (9.7 minutes of 8 cores) and a peak of 4.8 GiB, not timed on an idle machine | `make mutants` |
+| deliberate test mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, on the final RTL | `make mutants` |
+| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 9.8 minutes with five builds at once and a peak of 7.2 GiB, within the `.ci/run` above | `make mutants` |
 | cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
 | cells of the whole design | 0.7 to 1 million | 1,560,124 cells, 308,560 um2 of cells and macros | `make synth` |
 | macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
@@ -165,9 +165,6 @@ gate-level checks only the reset check has passed (see the known issues).
 - The model is 1.2 to 2 times faster than before, not fast enough for every generator
   to run in seconds. `worn_latency` takes about 90 s, because it decodes about 2,900
   candidate codewords to find its failing one.
-- `make mutants` has not been timed on an idle machine, so the time of the whole CI
-  command with it is not known. Each of its 28 builds of `tb_top` or `tb_cnp` costs
-  several minutes of CPU time, and the compiler cache cannot share their objects.
 - Mutant m17 (the reset value of `s2_last_q` in `vy_synd_acc`) is killed only by an
   assertion, because no port shows the difference. Mutant m19 (`v2c_we` in `vy_cnp`)
   is killed only by an assertion too, because since the buffer controls of `vy_cnp`
