@@ -1,0 +1,1064 @@
+#!/usr/bin/env python3
+"""Writes the stimulus file of one tracker case from its JSON description."""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from vy_model.channel import TlcChannel, page_bits  # noqa: E402
+
+BITS = 9216
+BEATS = 72
+SWEEP = 2048
+
+REG = {
+    "ID": 0x000, "CTRL": 0x004, "STATUS": 0x008, "IRQ_STATUS": 0x00C, "IRQ_ENABLE": 0x010,
+    "GAIN": 0x014, "ALPHA": 0x018, "ERR_HIGH": 0x01C, "ERR_LOW": 0x020, "OFS_LIMIT": 0x024,
+    "DEF_OFS": 0x028, "OFS_STEP0": 0x02C, "OFS_STEP1": 0x030, "OFS_STEP2_LO": 0x034,
+    "OFS_STEP2_HI": 0x038, "TBL_BLOCK": 0x040, "TBL_CMD": 0x044, "TBL_W0": 0x050,
+    "TBL_W1": 0x054, "TBL_W2": 0x058, "TBL_W3": 0x05C, "ALARM_HEAD": 0x060,
+    "ALARM_POP": 0x064, "ALARM_LEVEL": 0x068, "CNT_READS": 0x080, "CNT_DROPS": 0x084,
+    "CNT_RESULTS": 0x088, "CNT_EVENTS": 0x08C, "CNT_LOOKUPS": 0x090, "CNT_ALARMS": 0x094,
+    "CNT_ALARM_OVF": 0x098, "CNT_BAD": 0x09C,
+}
+READABLE = [name for name in REG if name not in ("TBL_CMD", "ALARM_POP")]
+CTRL_ENABLE = 1
+CTRL_QLC = 2
+CTRL_SWEEP = 0x100
+STEP_STROBES = (1, 3, 7)
+DEFAULT_STEPS = ((0,), (-12, 0, 12), (-24, -16, -8, 0, 8, 16, 24))
+
+
+# Port formats
+def sense_user(block, ptype, step, strobe, offset):
+    return block | ptype << 16 | step << 18 | strobe << 20 | (offset & 0xFF) << 23
+
+
+def result(block, ptype, corrected=0, failed=0, step=2):
+    corrected = max(0, min(corrected, 4095))
+    return block | ptype << 16 | step << 18 | failed << 20 | corrected << 21
+
+
+def event(block, erase=1):
+    return block | erase << 16
+
+
+def lookup(block, ptype, step, ident):
+    return ident & 0xFF | block << 8 | ptype << 24 | step << 26
+
+
+def field(offset=0, level=0, conf=0, armed=1, pending=0):
+    return offset & 0xFF | level << 8 | conf << 24 | armed << 26 | pending << 27
+
+
+def bytes_of(values):
+    return sum((v & 0xFF) << (8 * k) for k, v in enumerate(values))
+
+
+def limits(low, high):
+    return (low & 0xFF) | (high & 0xFF) << 8
+
+
+# Strobe pages
+def pages_from_counts(rng, counts):
+    """Pages whose adjacent pairs differ in exactly the given number of bits."""
+    page = rng.integers(0, 2, BITS, dtype=np.uint8)
+    pages = [page]
+    for count in counts:
+        flip = np.zeros(BITS, dtype=np.uint8)
+        flip[rng.choice(BITS, size=count, replace=False)] = 1
+        page = page ^ flip
+        pages.append(page)
+    return pages
+
+
+def channel_pages(rng, ptype, offsets, retention, snr=22.0, drift=0.02):
+    """Strobe pages of one drifted TLC page read at the given offsets."""
+    chan = TlcChannel(snr, ("lower", "middle", "upper")[ptype])
+    bits = rng.integers(0, 2, BITS, dtype=np.uint8)
+    voltage = chan.write(rng, bits)
+    state = np.rint(voltage).clip(0, 7)
+    voltage = voltage - retention * drift * state / 7
+    return [chan.strobe(voltage, o) for o in offsets]
+
+
+def valley(offsets, counts):
+    """The valley of the specification, used only to aim the stimulus."""
+    n = len(offsets)
+    centre = (n - 2) / 2
+    best = min(range(n - 1), key=lambda g: (counts[g], abs(g - centre), g))
+    return (offsets[best] + offsets[best + 1]) // 2
+
+
+class Segment:
+    def __init__(self, reset=4, drain=64):
+        self.head = f"segment {reset} {drain}"
+        self.lines = {name: [] for name in ("sense", "res", "ev", "lk", "rsp", "axil")}
+        self.cut = None
+
+    def add(self, thread, *words):
+        self.lines[thread].append(" ".join(str(w) for w in words))
+
+    def text(self):
+        out = [self.head]
+        if self.cut:
+            out.append(f"cut {self.cut[0]} {self.cut[1]}")
+        for thread, lines in self.lines.items():
+            out.extend(f"{thread} {line}" for line in lines)
+        return out
+
+    # Threads
+    def w(self, name, value):
+        self.add("axil", "w", f"{REG[name]:x}", f"{value & 0xFFFFFFFF:x}")
+
+    def r(self, name):
+        self.add("axil", "r", f"{REG[name]:x}")
+
+    def r_addr(self, addr):
+        self.add("axil", "r", f"{addr:x}")
+
+    def w_addr(self, addr, value):
+        self.add("axil", "w", f"{addr:x}", f"{value & 0xFFFFFFFF:x}")
+
+    def wait_sweep(self):
+        self.add("axil", "poll", f"{REG['STATUS']:x}", "1", "0", 2000)
+
+    def res(self, value, gap=None):
+        self.add("res", "s", f"{value:x}", *(() if gap is None else (gap,)))
+
+    def ev(self, value, gap=None):
+        self.add("ev", "s", f"{value:x}", *(() if gap is None else (gap,)))
+
+    def lk(self, value, gap=None):
+        self.add("lk", "s", f"{value:x}", *(() if gap is None else (gap,)))
+
+    def page(self, user, page, beats=BEATS, last_at=BEATS - 1, users=None, extra=()):
+        """One page of beats, with TLAST moved or missing and headers changed on request."""
+        words = page_bits(page)
+        self.add("sense", "page")
+        for n in range(beats):
+            header = users.get(n, user) if users else user
+            self.add("sense", "b", f"{header:x}", int(n == last_at), f"{words[n % BEATS]:x}")
+        for header, last, data in extra:
+            self.add("sense", "b", f"{header:x}", last, f"{data:x}")
+
+    def read(self, block, ptype, step, offsets, pages):
+        for strobe, (offset, page) in enumerate(zip(offsets, pages)):
+            self.page(sense_user(block, ptype, step, strobe, offset), page)
+
+    def table_write(self, block, fields):
+        self.w("TBL_BLOCK", block)
+        for p, value in enumerate(fields):
+            self.w(f"TBL_W{p}", value)
+        self.w("TBL_CMD", 2)
+
+    def table_read(self, block, ptypes=4):
+        self.w("TBL_BLOCK", block)
+        self.w("TBL_CMD", 1)
+        for p in range(ptypes):
+            self.r(f"TBL_W{p}")
+
+    def all_registers(self):
+        for name in READABLE:
+            self.r(name)
+
+    def finish_after(self, threads=("sense", "res", "ev", "lk"), delay=16):
+        """The register thread waits for the others before its closing reads."""
+        for thread in threads:
+            self.add(thread, "mark", f"{thread}_done")
+        for thread in threads:
+            self.add("axil", "wait", f"{thread}_done", delay)
+
+
+class Stimulus:
+    def __init__(self, seed, watchdog):
+        self.seed = seed
+        self.watchdog = watchdog
+        self.segments = []
+
+    def segment(self, reset=4, drain=64):
+        seg = Segment(reset, drain)
+        self.segments.append(seg)
+        return seg
+
+    def write(self, path):
+        lines = [f"seed {self.seed}", f"watchdog {self.watchdog}"]
+        for seg in self.segments:
+            lines.extend(seg.text())
+        Path(path).write_text("\n".join(lines) + "\n")
+
+
+def traffic_gaps(seg, case):
+    """Random gaps and back-pressure of a case, light traffic unless the case asks."""
+    gaps = case.get("gaps", {})
+    seg.add("sense", "gaps", *gaps.get("beat", (85, 3, 2, 40)))
+    seg.add("sense", "pgaps", *gaps.get("page", (50, 20)))
+    for thread in ("res", "ev", "lk"):
+        seg.add(thread, "gaps", *gaps.get(thread, (30, 12, 2, 60)))
+    seg.add("rsp", "random", *gaps.get("rsp", (70, 3, 20, 80)))
+
+
+def enable(seg, qlc=False):
+    seg.w("CTRL", CTRL_ENABLE | (CTRL_QLC if qlc else 0))
+
+
+def ptypes_of(qlc):
+    return 4 if qlc else 3
+
+
+# Scenarios
+def scenario_page_types(stim, case, rng):
+    """Every page type at TLC or QLC, with a page type past the count as well."""
+    qlc = case.get("qlc", False)
+    count = ptypes_of(qlc)
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    seg.w("IRQ_ENABLE", 0xF)
+    seg.w("DEF_OFS", bytes_of((3, -5, 9, -14)))
+    # A sweep write is ignored while the sweep of the reset runs
+    seg.wait_sweep()
+    seg.w("CTRL", CTRL_SWEEP)
+    seg.wait_sweep()
+    enable(seg, qlc)
+    blocks = [int(b) for b in rng.choice(SWEEP, size=6, replace=False)]
+    ident = 0
+    for block in blocks:
+        for ptype in range(4):
+            for step in (1, 2):
+                n = STEP_STROBES[step]
+                base = int(rng.integers(-40, 40))
+                offsets = [base + o for o in DEFAULT_STEPS[step]]
+                counts = [int(c) for c in rng.integers(50, 3000, n - 1)]
+                seg.read(block, ptype, step, offsets, pages_from_counts(rng, counts))
+            seg.read(block, ptype, 0, [int(rng.integers(-60, 60))], pages_from_counts(rng, []))
+            corrected = int(rng.integers(0, 200))
+            seg.res(result(block, ptype, corrected, failed=int(rng.integers(0, 8) == 0)))
+            for step in range(4):
+                seg.lk(lookup(block, ptype, step, ident))
+                ident += 1
+    for block in blocks[:2]:
+        seg.ev(event(block, 1))
+        seg.ev(event(block, 0))
+        for ptype in range(4):
+            seg.lk(lookup(block, ptype, 2, ident))
+            ident += 1
+    seg.finish_after()
+    for block in blocks:
+        seg.table_read(block, count)
+    seg.all_registers()
+    # Page-type count switched under the stored words
+    seg.w("CTRL", CTRL_ENABLE | (0 if qlc else CTRL_QLC))
+    seg.add("axil", "mark", "switched")
+    seg.add("lk", "wait", "switched", 2)
+    for ptype in range(4):
+        seg.lk(lookup(blocks[0], ptype, 2, ident), 0)
+        ident += 1
+    seg.add("lk", "mark", "looked")
+    seg.add("axil", "wait", "looked", 8)
+    seg.r("CNT_LOOKUPS")
+    return stim
+
+
+def scenario_known_gaps(stim, case, rng):
+    """Soft reads whose gap counts place the valley on every gap in turn."""
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    enable(seg)
+    seg.w("GAIN", case.get("gain", 8))
+    block = 17
+    ident = 0
+    for step in (1, 2):
+        n = STEP_STROBES[step]
+        for gap in range(n - 1):
+            for base in (0, -7, 9, -33):
+                offsets = [base + o for o in DEFAULT_STEPS[step]]
+                counts = [int(c) for c in rng.integers(400, 2000, n - 1)]
+                counts[gap] = int(rng.integers(0, 390))
+                ptype = (gap + base) % 3
+                seg.read(block, ptype, step, offsets, pages_from_counts(rng, counts))
+                seg.lk(lookup(block, ptype, 2, ident))
+                ident += 1
+        block += 1
+    # Uneven strobe spacing and odd sums around zero
+    for offsets in ((-9, -8, 30), (-128, -1, 0), (125, 126, 127), (-3, 2, 5, 6, 40, 41, 127),
+                    (-128, -127, -126, -125, -124, -123, -122)):
+        step = 1 if len(offsets) == 3 else 2
+        counts = [int(c) for c in rng.integers(0, 9216, len(offsets) - 1)]
+        seg.read(block, 0, step, offsets, pages_from_counts(rng, counts))
+        seg.lk(lookup(block, 0, step, ident))
+        ident += 1
+    seg.finish_after()
+    for b in range(17, block + 1):
+        seg.table_read(b, 3)
+    seg.all_registers()
+    return stim
+
+
+def scenario_ties(stim, case, rng):
+    """Equal minimum counts on every pair of gaps, all gaps equal, and the count limits."""
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    enable(seg)
+    seg.w("GAIN", 8)
+    ident = 0
+    patterns = []
+    for a in range(6):
+        for b in range(a + 1, 6):
+            counts = [3000] * 6
+            counts[a] = counts[b] = 120
+            patterns.append(counts)
+    patterns += [[0] * 6, [9216] * 6, [777] * 6, [0, 0, 9216, 9216, 0, 0], [9216, 0, 0, 0, 0, 9216]]
+    three = [[5, 5], [0, 0], [9216, 9216], [9216, 0], [0, 9216]]
+    block = 300
+    for counts in patterns:
+        ptype = block % 3
+        base = int(rng.integers(-20, 20))
+        offsets = [base + o for o in DEFAULT_STEPS[2]]
+        # Reset the field so every read is measured from a known offset
+        seg.ev(event(block))
+        seg.add("ev", "mark", f"erase{block}")
+        seg.add("sense", "wait", f"erase{block}", 1)
+        seg.read(block, ptype, 2, offsets, pages_from_counts(rng, counts))
+        seg.add("sense", "mark", f"read{block}")
+        seg.add("lk", "wait", f"read{block}", 10)
+        seg.lk(lookup(block, ptype, 2, ident), 0)
+        ident += 1
+        block += 1
+    for counts in three:
+        offsets = [-5, 0, 7]
+        seg.read(block, 1, 1, offsets, pages_from_counts(rng, counts))
+        seg.add("sense", "mark", f"read{block}")
+        seg.add("lk", "wait", f"read{block}", 10)
+        seg.lk(lookup(block, 1, 1, ident), 0)
+        ident += 1
+        block += 1
+    seg.finish_after()
+    for b in range(300, block):
+        seg.table_read(b, 3)
+    seg.all_registers()
+    return stim
+
+
+def scenario_clamp(stim, case, rng):
+    """Offsets driven onto, just past and far past OFS_MIN and OFS_MAX, with several gains."""
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    enable(seg)
+    seg.w("IRQ_ENABLE", 0xF)
+    block = 500
+    ident = 0
+    settings = [(-64, 64), (-10, 10), (-128, 127), (0, 0), (20, 100), (-100, -20)]
+    for low, high in settings:
+        seg.w("OFS_LIMIT", limits(low, high))
+        for gain in (8, 15, 1, 0, 4):
+            seg.w("GAIN", gain)
+            for target_raw in (high, high + 1, low, low - 1, high + 60, low - 60):
+                # From offset x with gain 8 the new offset is the valley, so put the
+                # valley where raw should land, within the 8-bit strobe range
+                x = max(-128, min(127, (low + high) // 2))
+                v = max(-128, min(126, target_raw if gain == 8 else target_raw + (target_raw - x) // 3))
+                offsets = [v - 1, v + 1, v + 2] if v < 125 else [v - 2, v, v + 1]
+                offsets = [max(-128, min(127, o)) for o in offsets]
+                if len(set(offsets)) != 3 or sorted(offsets) != offsets:
+                    offsets = [v, v + 1, v + 2] if v <= 125 else [123, 124, 125]
+                ptype = ident % 3
+                seg.table_write(block, [field(x, conf=1)] * 4)
+                seg.add("axil", "mark", f"set{ident}")
+                seg.add("sense", "wait", f"set{ident}", 8)
+                seg.read(block, ptype, 1, offsets, pages_from_counts(rng, [10, 500]))
+                seg.add("sense", "mark", f"read{ident}")
+                seg.add("axil", "wait", f"read{ident}", 10)
+                seg.table_read(block, 3)
+                seg.add("lk", "wait", f"read{ident}", 10)
+                seg.lk(lookup(block, ptype, 2, ident), 0)
+                ident += 1
+            seg.r("ALARM_LEVEL")
+            for _ in range(4):
+                seg.r("ALARM_HEAD")
+                seg.w("ALARM_POP", 0)
+    seg.finish_after()
+    seg.all_registers()
+    return stim
+
+
+def scenario_saturation(stim, case, rng):
+    """Lookups where stored offset plus step offset leaves the signed 8-bit range."""
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    enable(seg, qlc=True)
+    seg.w("OFS_LIMIT", limits(-128, 127))
+    steps = [
+        (bytes_of((127,)), bytes_of((-128, 0, 127)), bytes_of((-128, -100, -1, 0)), bytes_of((1, 100, 127))),
+        (bytes_of((-128,)), bytes_of((-24, 1, 24)), bytes_of((-24, -16, -8, 0)), bytes_of((8, 16, 24))),
+        (bytes_of((5,)), bytes_of((-3, 0, 3)), bytes_of((-127, -64, -32, 0)), bytes_of((32, 64, 126))),
+    ]
+    stored = (127, 126, 120, 100, 1, 0, -1, -100, -120, -127, -128)
+    ident = 0
+    for index, (s0, s1, s2lo, s2hi) in enumerate(steps):
+        seg.w("OFS_STEP0", s0)
+        seg.w("OFS_STEP1", s1)
+        seg.w("OFS_STEP2_LO", s2lo)
+        seg.w("OFS_STEP2_HI", s2hi)
+        for k in range(0, len(stored), 4):
+            block = 700 + index * 10 + k
+            offsets = list(stored[k:k + 4]) + [0] * (4 - len(stored[k:k + 4]))
+            seg.table_write(block, [field(o, conf=k % 4, pending=0) for o in offsets])
+        seg.add("axil", "mark", f"steps{index}")
+        seg.add("lk", "wait", f"steps{index}", 4)
+        for k in range(0, len(stored), 4):
+            block = 700 + index * 10 + k
+            for ptype in range(4):
+                for step in range(4):
+                    seg.lk(lookup(block, ptype, step, ident))
+                    ident += 1
+        seg.add("lk", "mark", f"looked{index}")
+        seg.add("axil", "wait", f"looked{index}", 20)
+    # Valley updates that reach the 8-bit ends of the offset itself
+    seg.w("GAIN", 15)
+    for block, v in ((760, 126), (761, -128)):
+        offsets = [v, v + 1, v + 2] if v < 0 else [v - 1, v, v + 1]
+        seg.read(block, 0, 1, offsets, pages_from_counts(rng, [0, 900] if v < 0 else [900, 0]))
+        seg.read(block, 0, 1, offsets, pages_from_counts(rng, [0, 900] if v < 0 else [900, 0]))
+        seg.lk(lookup(block, 0, 2, ident), 60)
+        ident += 1
+    seg.finish_after()
+    seg.all_registers()
+    return stim
+
+
+def scenario_thresholds(stim, case, rng):
+    """ERR_HIGH and ERR_LOW approached one count at a time, with the level shift at each setting."""
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    enable(seg)
+    seg.w("IRQ_ENABLE", 0x6)
+    block = 900
+    for high, low in ((64, 32), (100, 99), (5, 5), (4095, 0), (1, 0), (0, 0), (10, 40)):
+        seg.w("ERR_HIGH", high)
+        seg.w("ERR_LOW", low)
+        seg.w("ALPHA", 0)
+        seg.add("axil", "mark", f"cfg{block}")
+        seg.add("res", "wait", f"cfg{block}", 4)
+        # With a shift of 0 the level follows the count at once
+        for corrected in (high - 1, high, high + 1, high, low, low + 1, high, max(low - 1, 0), high,
+                          max(low - 1, 0), min(high + 7, 4095), 0):
+            seg.res(result(block, block % 3, max(corrected, 0)))
+        seg.add("res", "mark", f"done{block}")
+        seg.add("axil", "wait", f"done{block}", 8)
+        seg.table_read(block, 3)
+        seg.r("ALARM_LEVEL")
+        for _ in range(5):
+            seg.r("ALARM_HEAD")
+            seg.w("ALARM_POP", 0)
+        block += 1
+    # Slow level with a shift of 4 and a steady count, as in the specification's example
+    seg.w("ERR_HIGH", 100)
+    seg.w("ERR_LOW", 90)
+    for alpha in (4, 7, 3):
+        seg.w("ALPHA", alpha)
+        seg.r("ALPHA")
+        seg.add("axil", "mark", f"alpha{alpha}")
+        seg.add("res", "wait", f"alpha{alpha}", 4)
+        for _ in range(40):
+            seg.res(result(block, 0, 114))
+        for _ in range(40):
+            seg.res(result(block, 0, 80))
+        for _ in range(3):
+            seg.res(result(block, 0, 4095))
+        seg.res(result(block, 0, 0, failed=1))
+        seg.res(result(block, 0, 0))
+        seg.add("res", "mark", f"ramp{alpha}")
+        seg.add("axil", "wait", f"ramp{alpha}", 8)
+        seg.table_read(block, 3)
+        block += 1
+    seg.finish_after()
+    seg.all_registers()
+    return stim
+
+
+def scenario_erase_adjacent(stim, case, rng):
+    """Erase, result and valley updates of one block in adjacent cycles, under a lookup a cycle."""
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.w("DEF_OFS", bytes_of((-7, 11, 23)))
+    seg.wait_sweep()
+    seg.w("CTRL", CTRL_SWEEP)
+    seg.wait_sweep()
+    enable(seg)
+    seg.w("ALPHA", 0)
+    seg.w("GAIN", 8)
+    seg.add("axil", "mark", "ready")
+    ident = 0
+    for shift in range(-3, 5):
+        block = 1000 + shift + 3
+        ptype = (shift + 3) % 3
+        # Valley op, then results and an erase placed around it
+        seg.add("sense", "wait", "ready" if shift == -3 else f"round{shift - 1}", 40)
+        seg.read(block, ptype, 1, [-30, -20, -10], pages_from_counts(rng, [30, 2000]))
+        seg.add("sense", "mark", f"read{shift}")
+        seg.add("ev", "wait", f"read{shift}", 5 + shift)
+        seg.add("ev", "s", f"{event(block):x}", 0)
+        seg.add("ev", "mark", f"round{shift}")
+        seg.add("res", "wait", f"read{shift}", 6 + shift)
+        seg.res(result(block, ptype, 0, failed=1), 0)
+        seg.res(result(block, ptype, 3), 0)
+        seg.add("lk", "wait", f"read{shift}", 0)
+        for _ in range(16):
+            seg.lk(lookup(block, ptype, 1, ident), 0)
+            ident += 1
+    # Erase between two results, and results in the cycles on either side of an erase
+    for offset in range(4):
+        block = 1020 + offset
+        seg.add("res", "wait", f"round{3}", 60 + offset * 30)
+        seg.res(result(block, 0, 0, failed=1), 0)
+        seg.res(result(block, 0, 50), 0)
+        seg.add("ev", "wait", f"round{3}", 61 + offset * 30 + offset % 2)
+        seg.add("ev", "s", f"{event(block):x}", 0)
+        seg.add("lk", "wait", f"round{3}", 56 + offset * 30)
+        for _ in range(12):
+            seg.lk(lookup(block, 0, 0, ident), 0)
+            ident += 1
+    seg.finish_after()
+    for block in list(range(1000, 1008)) + list(range(1020, 1024)):
+        seg.table_read(block, 3)
+    seg.all_registers()
+    return stim
+
+
+def scenario_table_traffic(stim, case, rng):
+    """Table window writes and reads on blocks that the streams update at the same time."""
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    enable(seg, qlc=True)
+    seg.w("IRQ_ENABLE", 0xF)
+    blocks = [1100 + k for k in range(6)]
+    ident = 0
+    for round_ in range(6):
+        for block in blocks:
+            ptype = int(rng.integers(0, 4))
+            offsets = [int(rng.integers(-50, 50)) + o for o in DEFAULT_STEPS[2]]
+            counts = [int(c) for c in rng.integers(10, 4000, 6)]
+            seg.read(block, ptype, 2, offsets, pages_from_counts(rng, counts))
+            seg.res(result(block, int(rng.integers(0, 4)), int(rng.integers(0, 150)),
+                           failed=int(rng.integers(0, 10) == 0)))
+            if rng.integers(0, 4) == 0:
+                seg.ev(event(block, int(rng.integers(0, 2))))
+            for step in range(3):
+                seg.lk(lookup(block, int(rng.integers(0, 4)), step, ident))
+                ident += 1
+    for round_ in range(14):
+        block = int(rng.choice(blocks))
+        fields = [field(int(rng.integers(-128, 128)), int(rng.integers(0, 65536)), int(rng.integers(0, 4)),
+                        int(rng.integers(0, 2)), int(rng.integers(0, 2))) for _ in range(4)]
+        seg.table_write(block, fields)
+        seg.table_read(int(rng.choice(blocks)), 4)
+        seg.w("TBL_BLOCK", int(rng.choice(blocks)))
+        seg.add("axil", "wr", f"{REG['TBL_CMD']:x}", "1", f"{REG['TBL_W2']:x}")
+        seg.r("ALARM_HEAD")
+        seg.w("ALARM_POP", 0)
+        seg.w("IRQ_STATUS", 0xF)
+    # Window commands that make no operation
+    seg.w("TBL_BLOCK", SWEEP)
+    seg.w("TBL_CMD", 1)
+    seg.w("TBL_BLOCK", 0xFFFF)
+    seg.w("TBL_CMD", 2)
+    seg.w("TBL_BLOCK", 5)
+    seg.w("TBL_CMD", 0)
+    seg.w("TBL_CMD", 3)
+    seg.finish_after()
+    for block in blocks:
+        seg.table_read(block, 4)
+    seg.all_registers()
+    return stim
+
+
+def full_load(seg, rng, blocks, cycles_hint, ident=0, qlc=True):
+    """Back-to-back traffic on every stream port."""
+    for block in blocks:
+        ptype = int(rng.integers(0, 4 if qlc else 3))
+        offsets = [int(rng.integers(-60, 60)) + o for o in DEFAULT_STEPS[2]]
+        counts = [int(c) for c in rng.integers(10, 3000, 6)]
+        seg.read(block, ptype, 2, offsets, pages_from_counts(rng, counts))
+    for _ in range(cycles_hint):
+        block = int(rng.choice(blocks))
+        seg.res(result(block, int(rng.integers(0, 4)), int(rng.integers(0, 300)),
+                       failed=int(rng.integers(0, 40) == 0)), 0)
+        seg.ev(event(int(rng.choice(blocks)), int(rng.integers(0, 4) == 0)), 0)
+    for _ in range(cycles_hint * 2):
+        seg.lk(lookup(int(rng.choice(blocks)), int(rng.integers(0, 4)), int(rng.integers(0, 3)), ident), 0)
+        ident += 1
+    return ident
+
+
+def scenario_full_load(stim, case, rng):
+    """One lookup a cycle while every other port runs back to back."""
+    seg = stim.segment()
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.add("sense", "pgaps", 100, 1)
+    seg.add("rsp", "high")
+    enable(seg, qlc=True)
+    seg.w("IRQ_ENABLE", 0xF)
+    seg.w("ERR_HIGH", 40)
+    seg.w("ERR_LOW", 20)
+    blocks = [int(b) for b in rng.choice(64, size=8, replace=False)]
+    full_load(seg, rng, blocks, case.get("items", 1200))
+    for _ in range(40):
+        seg.r("ALARM_HEAD")
+        seg.w("ALARM_POP", 0)
+        block = int(rng.choice(blocks))
+        seg.table_read(block, 4)
+    seg.finish_after()
+    seg.all_registers()
+    return stim
+
+
+def scenario_lookup_window(stim, case, rng):
+    """A lookup every cycle on the block that each operation kind changes, so every
+    lookup falls at a different distance from an entry cycle."""
+    seg = stim.segment()
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.add("rsp", "high")
+    enable(seg)
+    seg.w("GAIN", 15)
+    seg.w("OFS_LIMIT", limits(-128, 127))
+    seg.add("axil", "mark", "ready")
+    block = 1200
+    seg.add("lk", "wait", "ready", 10)
+    seg.add("sense", "wait", "ready", 10)
+    seg.add("res", "wait", "ready", 10)
+    seg.add("ev", "wait", "ready", 10)
+    # Valley operations move offset and confidence, failed results set pending, erases
+    # clear both, and table writes and pops come from the register side
+    for k in range(10):
+        offsets = [-40 + 9 * k, -20 + 9 * k, 5 + 9 * k]
+        seg.read(block, 0, 1, offsets, pages_from_counts(rng, [k * 10, 2000]))
+        seg.res(result(block, 0, 0, failed=1), int(rng.integers(20, 200)))
+        seg.ev(event(block), int(rng.integers(100, 500)))
+    for k in range(20):
+        seg.w("ALARM_POP", 0)
+        seg.table_write(block, [field(int(rng.integers(-128, 128)), 0, int(rng.integers(0, 4)), 1,
+                                      int(rng.integers(0, 2)))] * 4)
+        seg.add("axil", "idle", int(rng.integers(0, 12)))
+    for _ in range(case.get("lookups", 6000)):
+        seg.lk(lookup(block, 0, 1, 0), 0)
+    seg.finish_after(threads=("sense", "res", "ev"))
+    seg.add("axil", "wait", "lk_done", 16)
+    seg.add("lk", "mark", "lk_done")
+    seg.table_read(block, 3)
+    seg.all_registers()
+    return stim
+
+
+def scenario_backpressure(stim, case, rng):
+    """Long stretches of response ready low while a lookup is offered every cycle."""
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    enable(seg)
+    seg.add("rsp", "wait", "go", 0)
+    for low, high in ((300, 5), (1, 1), (2, 3), (150, 40), (8, 1), (9, 2), (500, 100)):
+        seg.add("rsp", "low")
+        seg.add("rsp", "idle", low)
+        seg.add("rsp", "high")
+        seg.add("rsp", "idle", high)
+    seg.add("rsp", "random", 50, 30, 20, 200)
+    seg.add("axil", "mark", "go")
+    seg.add("lk", "wait", "go", 0)
+    blocks = [int(b) for b in rng.choice(SWEEP, size=10, replace=False)]
+    for block in blocks[:4]:
+        offsets = [int(rng.integers(-40, 40)) + o for o in DEFAULT_STEPS[2]]
+        seg.read(block, int(rng.integers(0, 3)), 2, offsets,
+                 pages_from_counts(rng, [int(c) for c in rng.integers(10, 3000, 6)]))
+    for k in range(case.get("lookups", 4000)):
+        step = int(rng.integers(0, 4)) if rng.integers(0, 10) == 0 else int(rng.integers(0, 3))
+        seg.lk(lookup(int(rng.choice(blocks)), int(rng.integers(0, 3)), step, k), 0)
+    for _ in range(200):
+        seg.res(result(int(rng.choice(blocks)), int(rng.integers(0, 3)), int(rng.integers(0, 200))))
+    seg.finish_after()
+    seg.all_registers()
+    return stim
+
+
+def scenario_alarm_overflow(stim, case, rng):
+    """More alarms than the queue holds, then pops down to empty and past it."""
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    enable(seg)
+    seg.w("IRQ_ENABLE", 0xF)
+    seg.w("ALPHA", 0)
+    seg.w("ERR_HIGH", 10)
+    seg.w("ERR_LOW", 5)
+    seg.add("axil", "mark", "ready")
+    seg.add("res", "wait", "ready", 4)
+    for k in range(24):
+        seg.res(result(1300 + k, k % 3, 0, failed=1), 0)
+    # Alarms on a field whose older alarm is still queued
+    for k in range(3):
+        seg.res(result(1300, 0, 20), 0)
+        seg.res(result(1300, 0, 0), 0)
+    seg.add("res", "mark", "burst")
+    seg.add("axil", "wait", "burst", 10)
+    seg.r("ALARM_LEVEL")
+    seg.r("CNT_ALARM_OVF")
+    seg.r("IRQ_STATUS")
+    seg.w("IRQ_STATUS", 0x4)
+    seg.r("IRQ_STATUS")
+    for p in range(20):
+        seg.r("ALARM_HEAD")
+        seg.add("axil", "wr", f"{REG['ALARM_POP']:x}", "0", f"{REG['ALARM_LEVEL']:x}")
+    # Pops racing new alarms
+    seg.add("axil", "mark", "drained")
+    seg.add("res", "wait", "drained", 0)
+    for k in range(30):
+        seg.res(result(1300 + k % 8, 0, 0, failed=1), int(rng.integers(0, 4)))
+    for p in range(30):
+        seg.w("ALARM_POP", 0)
+        seg.r("ALARM_HEAD")
+    seg.finish_after()
+    for block in range(1300, 1310):
+        seg.table_read(block, 3)
+    seg.all_registers()
+    return stim
+
+
+def scenario_sense_errors(stim, case, rng):
+    """Every fault of the strobe-page input, each between good reads."""
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    enable(seg)
+    seg.w("IRQ_ENABLE", 0x1)
+    blk = 1400
+    offs = list(DEFAULT_STEPS[2])
+
+    def good(block, step=2, ptype=0):
+        n = STEP_STROBES[step]
+        seg.read(block, ptype, step, [o + 3 for o in DEFAULT_STEPS[step]],
+                 pages_from_counts(rng, [int(c) for c in rng.integers(10, 2000, n - 1)]))
+
+    def pages(n):
+        return pages_from_counts(rng, [int(c) for c in rng.integers(10, 2000, max(n - 1, 0))])
+
+    user = sense_user
+    good(blk)
+    # First page of a read: step 3, block out of range, page type past the count
+    seg.page(user(blk, 0, 3, 0, -24), pages(1)[0])
+    seg.page(user(SWEEP, 0, 2, 0, -24), pages(1)[0])
+    seg.page(user(0xFFFF, 0, 1, 0, -24), pages(1)[0])
+    seg.page(user(blk, 3, 2, 0, -24), pages(1)[0])
+    good(blk + 1)
+    # Strobe index skipped, block, page type or step changed, offset not ascending
+    p = pages(3)
+    seg.page(user(blk, 0, 2, 0, -24), p[0])
+    seg.page(user(blk, 0, 2, 2, -8), p[1])
+    good(blk + 2)
+    for change in ("block", "ptype", "step", "equal", "lower"):
+        p = pages(2)
+        seg.page(user(blk, 1, 2, 0, -24), p[0])
+        b2, pt2, st2, o2 = blk, 1, 2, -16
+        if change == "block":
+            b2 = blk + 1
+        elif change == "ptype":
+            pt2 = 2
+        elif change == "step":
+            st2 = 1
+        elif change == "equal":
+            o2 = -24
+        else:
+            o2 = -30
+        seg.page(user(b2, pt2, st2, 1, o2), p[1])
+        # Later strobes of the dropped read are drained
+        seg.page(user(blk, 1, 2, 2, -8), pages(1)[0])
+        good(blk + 3, step=1, ptype=1)
+    # TLAST early, TLAST missing, header changed within a page
+    p = pages(3)
+    seg.page(user(blk, 2, 1, 0, -12), p[0], beats=40, last_at=39)
+    good(blk + 4, step=1)
+    seg.page(user(blk, 2, 1, 0, -12), p[0], beats=1, last_at=0)
+    good(blk + 4, step=1)
+    seg.page(user(blk, 2, 1, 0, -12), p[0], last_at=-1,
+             extra=[(user(blk, 2, 1, 1, 0), 0, 0x1234), (user(blk, 2, 1, 1, 0), 1, 0x5678)])
+    good(blk + 5, step=2)
+    seg.page(user(blk, 2, 1, 0, -12), p[0], last_at=-1)
+    seg.page(user(blk, 2, 1, 1, 0), p[1])
+    good(blk + 5, step=1)
+    seg.page(user(blk, 2, 2, 0, -24), p[0])
+    seg.page(user(blk, 2, 2, 1, -16), p[1], users={30: user(blk, 2, 2, 1, -15)})
+    seg.page(user(blk, 2, 2, 2, -8), p[2])
+    good(blk + 6)
+    seg.page(user(blk, 2, 2, 0, -24), p[0], users={71: user(blk + 1, 2, 2, 0, -24)})
+    good(blk + 6)
+    # A new strobe 0 cuts a read short, and a stray strobe arrives with no read open
+    p = pages(4)
+    seg.page(user(blk, 0, 2, 0, -24), p[0])
+    seg.page(user(blk, 0, 2, 1, -16), p[1])
+    seg.read(blk + 7, 0, 1, [-12, 0, 12], pages(3))
+    seg.page(user(blk, 0, 2, 3, 0), p[3])
+    seg.page(user(blk, 0, 1, 1, 0), p[2])
+    good(blk + 8, step=0)
+    seg.page(user(blk, 0, 2, 6, 24), p[3])
+    good(blk + 8, step=2)
+    # Last page of a read with early TLAST, and a good step-0 read after a drop
+    p = pages(3)
+    seg.page(user(blk, 1, 1, 0, -12), p[0])
+    seg.page(user(blk, 1, 1, 1, 0), p[1])
+    seg.page(user(blk, 1, 1, 2, 12), p[2], beats=71, last_at=70)
+    good(blk + 9, step=0, ptype=1)
+    # Offsets at the ends of the byte, ascending, are fine
+    seg.read(blk + 9, 2, 1, [-128, 0, 127], pages(3))
+    seg.read(blk + 9, 2, 1, [127, -128, 0], pages(3))
+    good(blk + 10)
+    seg.finish_after()
+    for block in range(blk, blk + 11):
+        seg.table_read(block, 3)
+    seg.all_registers()
+    return stim
+
+
+def every_port_at_once(seg, rng, blocks, ident):
+    """Offers on every input from the first cycle, so each is taken as early as it can be."""
+    block = blocks[0]
+    seg.read(block, 0, 1, [-12, 0, 12], pages_from_counts(rng, [100, 10]))
+    seg.res(result(block, 1, 33), 0)
+    seg.ev(event(blocks[1]), 0)
+    seg.lk(lookup(block, 0, 1, ident), 0)
+    seg.lk(lookup(blocks[1], 0, 2, ident + 1), 0)
+    return ident + 2
+
+
+def scenario_reset_traffic(stim, case, rng):
+    """Resets cut into full traffic, and every port is offered in the first cycle after
+    each reset and after each sweep."""
+    ident = 0
+    blocks = [int(b) for b in rng.choice(SWEEP, size=8, replace=False)]
+    cuts = case.get("cuts", [("sense_mid", 200), ("sweep_mid", 0), ("lookups", 3), ("reads", 6)])
+    for label, delay in cuts:
+        seg = stim.segment(reset=int(rng.integers(1, 6)))
+        seg.add("rsp", "high")
+        # The first access of the register port is in cycle 0
+        seg.add("axil", "delay", 0)
+        seg.add("axil", "at", 0)
+        enable(seg)
+        seg.w("IRQ_ENABLE", 0xF)
+        seg.add("axil", "delay", 3)
+        ident = every_port_at_once(seg, rng, blocks, ident)
+        if label == "sweep_mid":
+            seg.add("axil", "mark", "sweep_mid")
+            seg.cut = ("sweep_mid", 700)
+            continue
+        seg.add("sense", "gaps", 90, 2, 0, 1)
+        seg.add("res", "gaps", 60, 4, 0, 1)
+        seg.add("ev", "gaps", 60, 4, 0, 1)
+        seg.add("lk", "gaps", 80, 2, 0, 1)
+        full_load(seg, rng, blocks[:3], 300, ident)
+        ident += 600
+        seg.add("sense", "mark", "reads")
+        seg.add("lk", "mark", "lookups")
+        seg.add("axil", "idle", 2100)
+        seg.table_write(blocks[2], [field(5, 7, 1, 1, 1)] * 4)
+        seg.r("CNT_READS")
+        seg.add("axil", "mark", "sense_mid")
+        seg.cut = (label, delay)
+    # Reset of the last segment, then a firmware sweep with every port offered at its end
+    seg = stim.segment(reset=3)
+    seg.add("rsp", "high")
+    seg.add("axil", "delay", 0)
+    seg.add("axil", "at", 0)
+    seg.r("CNT_LOOKUPS")
+    enable(seg)
+    seg.wait_sweep()
+    seg.add("axil", "delay", 3)
+    seg.table_read(blocks[2], 3)
+    seg.w("DEF_OFS", bytes_of((4, -4, 8)))
+    seg.add("axil", "mark", "fw")
+    seg.w("CTRL", CTRL_ENABLE | CTRL_SWEEP)
+    seg.add("sense", "wait", "fw", 2)
+    seg.add("res", "wait", "fw", 2)
+    seg.add("ev", "wait", "fw", 2)
+    seg.add("lk", "wait", "fw", 2)
+    every_port_at_once(seg, rng, blocks[2:], ident)
+    seg.wait_sweep()
+    seg.finish_after()
+    seg.table_read(blocks[2], 3)
+    seg.table_read(blocks[3], 3)
+    seg.all_registers()
+    return stim
+
+
+def scenario_sweep_valley(stim, case, rng):
+    """CTRL.sweep written in the cycles around the valley operation of a read, so the
+    valley operation takes the sweep's first slots, and writes of CTRL.sweep while one runs."""
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    enable(seg)
+    seg.w("IRQ_ENABLE", 0x8)
+    seg.w("GAIN", 8)
+    seg.add("axil", "mark", "start")
+    previous = "start"
+    for k, delay in enumerate(case.get("delays", [0, 1, 2, 3, 4, 5, 6, 7])):
+        block = k * 3 % SWEEP
+        seg.w("DEF_OFS", bytes_of((k, -k, 2 * k)))
+        seg.add("sense", "wait", previous, 30)
+        seg.read(block, k % 3, 2, [10 + o for o in DEFAULT_STEPS[2]],
+                 pages_from_counts(rng, [900, 800, 700, 5, 700, 800]))
+        seg.add("sense", "mark", f"read{k}")
+        seg.add("axil", "delay", 0)
+        seg.add("axil", "wait", f"read{k}", delay)
+        seg.w("CTRL", CTRL_ENABLE | CTRL_SWEEP)
+        seg.add("axil", "delay", 2)
+        seg.w("CTRL", CTRL_ENABLE | CTRL_SWEEP)
+        seg.r("STATUS")
+        seg.lk(lookup(block, k % 3, 2, k))
+        seg.wait_sweep()
+        seg.w("IRQ_STATUS", 0x8)
+        seg.table_read(block, 3)
+        seg.add("axil", "mark", f"swept{k}")
+        previous = f"swept{k}"
+    seg.finish_after()
+    seg.all_registers()
+    return stim
+
+
+def scenario_channel_drift(stim, case, rng):
+    """Soft reads of drifting TLC pages from the project's channel model, every page type."""
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    enable(seg)
+    ident = 0
+    tracked = {p: 0 for p in range(3)}
+    for retention in range(1, case.get("steps", 12) + 1):
+        for ptype in range(3):
+            block = 1500 + ptype
+            offsets = [max(-128, min(127, tracked[ptype] + o)) for o in DEFAULT_STEPS[2]]
+            pages = channel_pages(rng, ptype, offsets, retention, case.get("snr", 22.0))
+            seg.read(block, ptype, 2, offsets, pages)
+            counts = [int(np.sum(a ^ b)) for a, b in zip(pages, pages[1:])]
+            # Follow the stimulus' own offset roughly, so strobes stay around the valley
+            tracked[ptype] += (valley(offsets, counts) - tracked[ptype]) // 2
+            seg.lk(lookup(block, ptype, 2, ident))
+            ident += 1
+            seg.res(result(block, ptype, int(rng.integers(0, 60))))
+    seg.finish_after()
+    for ptype in range(3):
+        seg.table_read(1500 + ptype, 3)
+    seg.all_registers()
+    return stim
+
+
+def scenario_registers(stim, case, rng):
+    """Every register written and read back, unmapped and read-only addresses, and the
+    write-1-to-clear interrupt bits."""
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.all_registers()
+    for name in READABLE:
+        seg.w(name, 0xFFFFFFFF)
+        seg.r(name)
+        seg.w(name, 0x5A5AA5A5)
+        seg.r(name)
+    seg.w("CTRL", 0)
+    seg.w("ALPHA", 5)
+    seg.r("ALPHA")
+    seg.w("ALPHA", 4)
+    seg.r("ALPHA")
+    for addr in (0x03C, 0x048, 0x04C, 0x06C, 0x070, 0x07C, 0x0A0, 0x100, 0xFFC, 0x800):
+        seg.w_addr(addr, 0xFFFFFFFF)
+        seg.r_addr(addr)
+    # Misaligned addresses name no register
+    for addr in (0x001, 0x006, 0x083):
+        seg.r_addr(addr)
+    seg.w("IRQ_ENABLE", 0xF)
+    seg.w("IRQ_STATUS", 0xF)
+    seg.r("IRQ_STATUS")
+    seg.w("CTRL", CTRL_ENABLE)
+    seg.res(result(SWEEP + 3, 0, 1))
+    seg.res(result(4, 3, 1))
+    seg.ev(event(SWEEP, 1))
+    seg.lk(lookup(SWEEP, 0, 0, 1))
+    seg.lk(lookup(3, 3, 0, 2))
+    seg.lk(lookup(3, 0, 3, 3))
+    seg.finish_after()
+    seg.r("IRQ_STATUS")
+    seg.w("IRQ_STATUS", 0x1)
+    seg.r("IRQ_STATUS")
+    seg.w("IRQ_ENABLE", 0x0)
+    seg.all_registers()
+    return stim
+
+
+def scenario_mixed(stim, case, rng):
+    """Random traffic on every port with random register accesses."""
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    qlc = bool(case.get("qlc", False))
+    enable(seg, qlc)
+    seg.w("IRQ_ENABLE", 0xF)
+    seg.w("ERR_HIGH", 30)
+    seg.w("ERR_LOW", 10)
+    seg.w("ALPHA", 1)
+    blocks = [int(b) for b in rng.choice(SWEEP, size=12, replace=False)]
+    ident = 0
+    for _ in range(case.get("reads", 24)):
+        block = int(rng.choice(blocks))
+        ptype = int(rng.integers(0, 4))
+        step = int(rng.integers(0, 3))
+        n = STEP_STROBES[step]
+        offsets = sorted(int(o) for o in rng.choice(np.arange(-128, 128), size=n, replace=False))
+        seg.read(block, ptype, step, offsets,
+                 pages_from_counts(rng, [int(c) for c in rng.integers(0, 9217, n - 1)]))
+        for _ in range(int(rng.integers(0, 6))):
+            seg.res(result(int(rng.choice(blocks)), int(rng.integers(0, 4)), int(rng.integers(0, 120)),
+                           failed=int(rng.integers(0, 12) == 0)))
+        for _ in range(int(rng.integers(0, 3))):
+            seg.ev(event(int(rng.choice(blocks)), int(rng.integers(0, 2))))
+        for _ in range(int(rng.integers(0, 30))):
+            seg.lk(lookup(int(rng.choice(blocks)), int(rng.integers(0, 4)), int(rng.integers(0, 4)), ident))
+            ident += 1
+    for _ in range(40):
+        pick = int(rng.integers(0, 6))
+        if pick == 0:
+            seg.table_write(int(rng.choice(blocks)), [int(rng.integers(0, 1 << 28)) for _ in range(4)])
+        elif pick == 1:
+            seg.table_read(int(rng.choice(blocks)), 4)
+        elif pick == 2:
+            seg.r("ALARM_HEAD")
+            seg.w("ALARM_POP", 0)
+        elif pick == 3:
+            seg.w("GAIN", int(rng.integers(0, 16)))
+            seg.w("OFS_LIMIT", limits(int(rng.integers(-128, 0)), int(rng.integers(0, 128))))
+        elif pick == 4:
+            seg.w("OFS_STEP2_LO", int(rng.integers(0, 1 << 32)))
+            seg.w("IRQ_STATUS", int(rng.integers(0, 16)))
+        else:
+            seg.r(str(rng.choice(READABLE)))
+    seg.finish_after()
+    for block in blocks:
+        seg.table_read(block, 4)
+    seg.all_registers()
+    return stim
+
+
+SCENARIOS = {name[len("scenario_"):]: fn for name, fn in globals().items() if name.startswith("scenario_")}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    case = json.loads(Path(args.case).read_text())
+    if case.get("scenario") not in SCENARIOS:
+        sys.exit(f"unknown scenario {case.get('scenario')!r}")
+    rng = np.random.default_rng(int(case["seed"]))
+    stim = Stimulus(int(case["seed"]), int(case.get("watchdog", 400000)))
+    SCENARIOS[case["scenario"]](stim, case, rng)
+    stim.write(args.out)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,199 @@
+#!/usr/bin/env python3
+"""Builds the tracker testbench once, runs the tracker cases on it and checks each trace with the model."""
+
+import argparse
+import json
+import os
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+CASES = ROOT / "dv" / "tests" / "cases" / "track"
+GENERATOR = ROOT / "dv" / "track_tb" / "gen_track.py"
+MODEL_PATH = ROOT / "dv" / "model"
+
+BASE_FLAGS = [
+    "--binary", "--timing", "--assert", "-O3",
+    "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
+    "-Wno-fatal", "--top-module", "tb_track", "-o", "tb_track",
+]
+TB_FILES = ["-F", "dv/track_tb/tb_track.f"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+BLOCKS = 2048
+
+
+def run(command, timeout, log, env=None):
+    start = time.monotonic()
+    log.parent.mkdir(parents=True, exist_ok=True)
+    try:
+        result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, errors="replace", timeout=timeout, env=env)
+    except subprocess.TimeoutExpired as error:
+        output = error.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        log.write_text(output)
+        return None, output, time.monotonic() - start
+    log.write_text(result.stdout)
+    return result.returncode, result.stdout, time.monotonic() - start
+
+
+def tail(output, count=4):
+    return " | ".join(line.strip() for line in output.splitlines()[-count:] if line.strip())
+
+
+def sources(filelist):
+    folders = [ROOT / "rtl" / "track", ROOT / "rtl" / "common", ROOT / "dv" / "track_tb", ROOT / "dv" / "tb"]
+    files = [path for folder in folders for path in folder.rglob("*")
+             if path.suffix in (".sv", ".svh", ".f")]
+    files.append(Path(filelist))
+    return max(path.stat().st_mtime for path in files if path.is_file())
+
+
+def build(build_dir, args):
+    obj = build_dir / ("tb_track_cov" if args.coverage else "tb_track")
+    rtl = ["-F", str(Path(args.rtl).resolve())]
+    flags = BASE_FLAGS + rtl + TB_FILES + (COVERAGE_FLAGS if args.coverage else [])
+    binary = obj / "tb_track"
+    stamp = obj / "flags.txt"
+    if (binary.is_file() and stamp.is_file() and stamp.read_text() == " ".join(flags)
+            and binary.stat().st_mtime > sources(args.rtl)):
+        return binary, "up to date"
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", str(build_dir / "ccache"))
+    command = ["verilator", "-j", str(args.jobs), *flags, "-Mdir", str(obj)]
+    code, output, seconds = run(command, args.build_timeout, build_dir / "build.log", env)
+    if code != 0:
+        return None, f"build {'timed out' if code is None else f'exit {code}'}: {tail(output)}"
+    stamp.write_text(" ".join(flags))
+    return binary, f"built in {seconds:.0f} s"
+
+
+def run_case(name, binary, build_dir, args):
+    """Returns (ok, text) for one case."""
+    case_file = CASES / f"{name}.json"
+    if not case_file.is_file():
+        return False, f"no case file {case_file.relative_to(ROOT)}"
+    try:
+        case = json.loads(case_file.read_text())
+    except json.JSONDecodeError as error:
+        return False, f"bad case file: {error}"
+    work = build_dir / "cases" / name
+    work.mkdir(parents=True, exist_ok=True)
+    stimulus = work / "stimulus.txt"
+    trace = work / "trace.txt"
+    trace.unlink(missing_ok=True)
+
+    # Stimulus
+    code, output, _ = run([sys.executable, str(GENERATOR), "--case", str(case_file), "--out", str(stimulus)],
+                          args.timeout, work / "gen.log")
+    if code != 0:
+        return False, f"generator {'timed out' if code is None else f'exit {code}'}: {tail(output, 2)}"
+
+    # Simulation
+    plusargs = [f"+stimulus={stimulus}", f"+trace={trace}", "+verilator+rand+reset+2",
+                f"+verilator+seed+{int(case['seed'])}"]
+    if args.coverage:
+        coverage = build_dir / "coverage" / f"{name}.dat"
+        coverage.parent.mkdir(parents=True, exist_ok=True)
+        coverage.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{coverage}")
+    code, output, sim_seconds = run([str(binary), *plusargs], args.timeout, work / "sim.log")
+    if code is None:
+        return False, f"simulation timed out after {args.timeout} s"
+    if code != 0 or "DONE " not in output:
+        first = next((line for line in output.splitlines() if "ERROR" in line or "%Error" in line
+                      or "%Fatal" in line), tail(output, 2))
+        return False, f"simulation exit {code}: {first.strip()}"
+    if args.coverage and not coverage.is_file():
+        return False, f"no coverage data in {coverage}"
+
+    # Model check of the trace
+    env = dict(os.environ)
+    env["PYTHONPATH"] = os.pathsep.join(filter(None, [str(MODEL_PATH), env.get("PYTHONPATH")]))
+    command = [sys.executable, "-m", "vy_track_model.check", str(trace), "--blocks", str(BLOCKS),
+               "--max-errors", str(args.max_errors)]
+    code, output, check_seconds = run(command, args.timeout, work / "check.log", env)
+    lines = [line.strip() for line in output.splitlines() if line.strip()]
+    verdict = next((line for line in reversed(lines) if line.startswith("PASS")), "")
+    if code == 0 and verdict:
+        return True, f"{verdict[4:].strip()} (sim {sim_seconds:.0f} s, check {check_seconds:.0f} s)"
+    reason = "timed out" if code is None else f"exit {code}"
+    mismatches = [line for line in lines if line.startswith("sample ")][:args.max_errors]
+    return False, f"checker {reason}: {'; '.join(mismatches) or tail(output, 3)}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("cases", nargs="*", help="case names, default every case of the folder")
+    parser.add_argument("--build", default=str(ROOT / "build" / "track"), help="build folder")
+    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
+    parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
+    parser.add_argument("--known-fail", action="append", default=[], metavar="NAME",
+                        help="a case that may fail without failing the run")
+    parser.add_argument("--rtl", default=str(ROOT / "rtl" / "vy_track.f"), help="file list of the design")
+    parser.add_argument("--max-errors", type=int, default=3)
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds for each step of a case")
+    args = parser.parse_args()
+    args.jobs = max(1, args.jobs)
+
+    names = args.cases or sorted(path.stem for path in CASES.glob("*.json"))
+    if not names:
+        print("no tracker cases found")
+        print("0 passed, 1 failed")
+        return 1
+
+    build_dir = Path(args.build).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    binary, info = build(build_dir, args)
+    print(f"build: {info}", flush=True)
+
+    start = time.monotonic()
+    results = {}
+    if binary is None:
+        results = {name: (False, info) for name in names}
+    else:
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = {name: pool.submit(run_case, name, binary, build_dir, args) for name in names}
+            for name in names:
+                try:
+                    results[name] = futures[name].result()
+                except Exception as error:  # a runner crash fails the case
+                    results[name] = (False, f"runner error: {type(error).__name__}: {error}")
+
+    passed = failed = 0
+    known = []
+    for name in names:
+        ok, text = results[name]
+        if ok:
+            passed += 1
+            print(f"PASS {name}: {text}")
+        elif name in args.known_fail:
+            known.append(name)
+            print(f"FAIL {name}: {text} (known failure)")
+        else:
+            failed += 1
+            print(f"FAIL {name}: {text}")
+
+    if args.coverage and binary is not None and shutil.which("verilator_coverage"):
+        data = sorted(str(path) for path in (build_dir / "coverage").glob("*.dat"))
+        if data:
+            merged = build_dir / "coverage" / "merged.info"
+            run(["verilator_coverage", "--write-info", str(merged), *data], args.timeout,
+                build_dir / "coverage.log")
+    if known:
+        print(f"{len(known)} known failures: {' '.join(known)}")
+    print(f"cases took {time.monotonic() - start:.0f} s with {args.jobs} jobs")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
