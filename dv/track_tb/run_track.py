@@ -182,6 +182,25 @@ def main():
             failed += 1
             print(f"FAIL {name}: {text}")
 
+    # Port-level cover points, summed over the cases that simulated
+    totals = {}
+    for name in names:
+        log = build_dir / "cases" / name / "sim.log"
+        if binary is None or not log.is_file():
+            continue
+        for line in log.read_text(errors="replace").splitlines():
+            words = line.split()
+            if len(words) == 3 and words[0] == "COVER":
+                totals[words[1]] = totals.get(words[1], 0) + int(words[2])
+    if totals:
+        missed = [point for point, count in totals.items() if count == 0]
+        print(f"cover: {len(totals) - len(missed)} of {len(totals)} points hit"
+              + (f", not hit: {' '.join(missed)}" if missed else ""))
+        if args.coverage:
+            (build_dir / "coverage").mkdir(exist_ok=True)
+            (build_dir / "coverage" / "cover_points.txt").write_text(
+                "".join(f"{point} {count}\n" for point, count in sorted(totals.items())))
+
     if args.coverage and binary is not None and shutil.which("verilator_coverage"):
         data = sorted(str(path) for path in (build_dir / "coverage").glob("*.dat"))
         if data:

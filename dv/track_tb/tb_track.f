@@ -4,4 +4,5 @@
 vy_track_src.sv
 vy_track_sink.sv
 vy_track_trace.sv
+vy_track_cover.sv
 tb_track.sv

@@ -217,6 +217,40 @@ module tb_track;
       .done_o        (trace_done)
   );
 
+  vy_track_cover u_cover (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .sense_tvalid_i(sense_tvalid),
+      .sense_tready_i(sense_tready),
+      .sense_tlast_i (sense_tlast),
+      .sense_tuser_i (sense_tuser),
+      .res_valid_i   (res_valid),
+      .res_ready_i   (res_ready),
+      .res_i         (res),
+      .ev_valid_i    (ev_valid),
+      .ev_ready_i    (ev_ready),
+      .ev_i          (ev),
+      .lk_req_valid_i(lk_req_valid),
+      .lk_req_ready_i(lk_req_ready),
+      .lk_req_i      (lk_req),
+      .lk_rsp_valid_i(lk_rsp_valid),
+      .lk_rsp_ready_i(lk_rsp_ready),
+      .lk_rsp_i      (lk_rsp),
+      .awvalid_i     (axil_awvalid),
+      .awready_i     (axil_awready),
+      .awaddr_i      (axil_awaddr),
+      .wvalid_i      (axil_wvalid),
+      .wready_i      (axil_wready),
+      .wdata_i       (axil_wdata),
+      .arvalid_i     (axil_arvalid),
+      .arready_i     (axil_arready),
+      .araddr_i      (axil_araddr),
+      .rvalid_i      (axil_rvalid),
+      .rready_i      (axil_rready),
+      .rdata_i       (axil_rdata),
+      .irq_i         (irq)
+  );
+
   // Stimulus plan. The file is a list of segments, each opened by a reset, and every
   // line after a segment line belongs to one thread of that segment.
   class segment_c;
@@ -589,6 +623,7 @@ module tb_track;
     trace_finish = 1'b1;
     wait (trace_done);
     #1ps;
+    u_cover.report();
     if (errors != 0) $fatal(1, "%0d testbench errors", errors);
     $display("DONE %0d samples, %0d trace lines", u_trace.n, u_trace.lines);
     $finish;

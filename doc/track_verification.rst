@@ -1,0 +1,244 @@
+Tracker verification
+====================
+
+``vy_track`` is checked at its ports only. The testbench in ``dv/track_tb`` drives
+every port of the block, records every port at every rising edge in a trace file, and
+the tracker model in ``dv/model/vy_track_model`` replays the trace's inputs and
+predicts every ready, valid, response, register read and ``irq_o`` from the Tracker
+interface and the Tracker specification alone. So the testbench holds no expected
+values, and a case passes only when the model's checker matches the whole trace.
+
+Testbench
+---------
+
+``tb_track`` is a module-based Verilator testbench (``--binary --timing --assert``)
+without UVM. Each run starts from random initial state (``+verilator+rand+reset+2``
+with the case seed), and the reset falls just after time 0 so that the asynchronous
+reset sees an edge. Inputs are driven just after the falling edge and sampled at the
+rising edge.
+
+====================  ===================  ===============================================
+instance              module               role
+====================  ===================  ===============================================
+``u_sense``           ``vy_track_src``     strobe-page source, random gaps between beats
+                                           and longer ones between pages
+``u_res``, ``u_ev``   ``vy_track_src``     decode result and block event sources with
+                                           random valids
+``u_lk``              ``vy_track_src``     lookup requester, one lookup a cycle when its
+                                           gaps are 0
+``u_rsp``             ``vy_track_sink``    response sink with ready held high, held low,
+                                           or random with long stalls
+``u_axil``            ``vy_axil_master``   the project's AXI4-Lite master (``AddrW`` 12)
+``u_trace``           ``vy_track_trace``   writes the trace for the model
+``u_cover``           ``vy_track_cover``   counts the port-level cover points
+====================  ===================  ===============================================
+
+Sources drive a new random payload in every cycle without valid, and keep valid and
+payload until the transfer happens. The sink and the AXI4-Lite master check the
+output side of their protocol (valid and data held until accepted, every valid and
+ready low in reset), and these are the only checks inside the testbench. A cycle
+watchdog set by the stimulus ends a hung run with a failure and without ``END`` in
+the trace.
+
+Trace
+~~~~~
+
+The trace has one line per event, ``<n> <KIND> <fields>``, where n counts rising
+edges from the start of simulation and never resets. Numbers are lower-case hex.
+
+=========  =======================================================================
+kind       written
+=========  =======================================================================
+RST        at n = 0 and whenever the sampled ``rst_ni`` changes
+IN         the ten input valids and readies, at n = 0 and on any change
+OUT        the eleven output readies, valids and ``irq_o``, at n = 0 and on any change
+SENSE      a strobe beat handshake: tuser, tlast, tdata
+RES        a result handshake
+EV         an event handshake
+LKREQ      a lookup handshake
+LKRSP      a response handshake
+RSPDATA    the response data when valid rises or the data changes under valid
+AW, W, B   AXI4-Lite write handshakes (address, data and strobes, response)
+AR, R      AXI4-Lite read handshakes (address, data and response)
+END        the last sample
+=========  =======================================================================
+
+Within one sample the lines are in the order of this table. Payloads that are offered
+but not taken are not written, because no ready depends on a payload.
+
+Stimulus
+~~~~~~~~
+
+``dv/track_tb/gen_track.py`` turns a case file into a stimulus file. The case file
+names a scenario of the generator, a seed and a few settings, and the scenario writes
+the threads. A stimulus file holds one or more segments. Each segment starts with a
+reset of a few cycles, and its threads (``sense``, ``res``, ``ev``, ``lk``, ``rsp``
+and ``axil``) run side by side from the first cycle of that reset, so inputs can be
+offered in reset and are taken in the first cycle their ready allows. A segment ends
+when its threads are done and the response sink has drained, or at a ``cut``, which
+stops every thread at once and starts the next segment with a reset in mid-traffic.
+
+Threads meet at marks. ``mark L`` records the cycle of the thread's last handshake,
+and ``wait L d`` lets another thread drive its next input for sample mark(L) + d. For
+example, a sense thread that marks the last beat b of a read lets the lookup thread
+place a lookup in cycle b + 9, whose response must show the valley operation of cycle
+b + 5, and one in cycle b + 8, whose response must not.
+
+Strobe pages are built from gap counts. The generator draws strobe page 0 at random
+and gets page k+1 by flipping exactly count_k bits of page k at random positions, so
+``popcount(page_k XOR page_(k+1))`` is exactly the count chosen. One case reads
+drifting TLC pages from the project's channel model (``dv/model/vy_model/channel.py``)
+instead, at SNR 22 dB with the drift of the specification.
+
+Running
+-------
+
+``dv/track_tb/run_track.py`` builds ``tb_track`` once (through ccache when it is
+installed, under ``--build``, ``build/track`` by default), then generates,
+simulates and checks the cases on ``--jobs`` workers. Each case prints ``PASS name:``
+with the model's counts or ``FAIL name:`` with the first mismatches or the error, and
+the last line is ``N passed, M failed``. A generator error, a simulation error or
+time-out, a missing model or a trace without ``END`` fails the case. The checker runs
+as ``python3 -m vy_track_model.check TRACE --blocks 2048``. ``--coverage`` builds with
+Verilator line and user coverage, writes one data file per case under
+``<build>/coverage`` and merges them into ``merged.info``. ``--known-fail NAME`` lets a
+listed case fail without failing the run, and ``--rtl`` takes another file list of
+the design. Every case uses the default ``Blocks`` of 2,048, so each reset costs a
+2,052-cycle sweep before the streams are taken. The whole set runs in under a minute
+on four workers.
+
+Cases
+-----
+
+All cases are in ``dv/tests/cases/track``, each on a fixed seed.
+
+============================  ==============  ==========================================
+case                          scenario        aim
+============================  ==============  ==========================================
+``page_types_tlc``            page_types      every page type and step at TLC with a
+                                              firmware sweep of non-zero ``DEF_OFS``,
+                                              page type 3 past the count, QLC switched
+                                              on under the stored words at the end
+``page_types_qlc``            page_types      the same at QLC, with QLC switched off
+``valley_known_gaps``         known_gaps      the smallest count placed on every gap of
+                                              3- and 7-strobe reads at gain 8, uneven
+                                              spacing, odd midpoints and the byte ends
+``valley_known_gaps_gain5``   known_gaps      the same at gain 5, so the rounding of
+                                              the step is used
+``valley_ties``               ties            equal minimum counts on every pair of
+                                              gaps, all gaps equal, counts of 0 and 9,216
+``offset_clamp``              clamp           raw offsets on, one past and far past
+                                              ``OFS_MIN`` and ``OFS_MAX`` with gains 0,
+                                              1, 4, 8 and 15, and LIMIT alarms
+``lookup_saturation``         saturation      stored offset plus step offset past -128
+                                              and 127 for every step and page type
+``err_thresholds``            thresholds      ``ERR_HIGH`` and ``ERR_LOW`` crossed one
+                                              count at a time, ``ALPHA`` 0, 3, 4 and 7,
+                                              failed results and the 4,095 limit
+``erase_adjacent``            erase_adjacent  erase, results and a valley operation on
+                                              one block in adjacent cycles, with a
+                                              lookup of that block every cycle
+``table_traffic``             table_traffic   table window writes and reads, pops and
+                                              interrupt clears while the streams update
+                                              the same blocks, and window commands that
+                                              make no operation
+``full_load_lookups``         full_load       one lookup a cycle while sense, result,
+                                              event and register ports run back to back
+``lookup_window``             lookup_window   a lookup every cycle of one block that
+                                              valley operations, failed results,
+                                              erases, table writes and pops change
+``rsp_backpressure``          backpressure    response ready low for up to 500 cycles,
+                                              then random, with a lookup offered every
+                                              cycle
+``alarm_overflow``            alarm_overflow  24 alarms into the 16-entry queue, pops
+                                              to empty and past it, pops racing alarms
+``sense_input_errors``        sense_errors    every drop rule of the strobe input, each
+                                              followed by a good read
+``reset_traffic``             reset_traffic   resets cut into traffic, into the reset
+                                              sweep, into lookups in flight and between
+                                              a valley entry and its write-back, with
+                                              every port offered in reset and during a
+                                              firmware sweep
+``sweep_valley``              sweep_valley    ``CTRL.sweep`` written 0 to 7 cycles after
+                                              the last beat of a read, and again while
+                                              the sweep runs
+``channel_drift_tlc``         channel_drift   soft reads of drifting TLC pages from the
+                                              channel model, every page type
+``register_map``              registers       every register written and read, unmapped
+                                              and misaligned addresses, W1C, and
+                                              out-of-range results, events and lookups
+``mixed_tlc``, ``mixed_qlc``  mixed           random reads with any offsets and counts,
+                                              random register traffic
+============================  ==============  ==========================================
+
+Review rows
+~~~~~~~~~~~
+
+=====  ===============================================  ==============================
+row    question                                         cases
+=====  ===============================================  ==============================
+T1     Does a soft read with known gap counts move      ``valley_known_gaps``,
+       the offset to the valley the specification       ``valley_known_gaps_gain5``,
+       gives?                                           ``valley_ties``
+T2     Is one lookup a cycle sustained under full       ``full_load_lookups``,
+       load, and does each lookup see exactly the       ``lookup_window``,
+       operations that entered in cycle a-4 or          ``erase_adjacent``
+       earlier?
+T3     Does long response back-pressure stop            ``rsp_backpressure``
+       lookups without losing or reordering a
+       response?
+T5     Do ``ERR_HIGH`` and ``ERR_LOW`` fire and         ``err_thresholds``,
+       re-arm exactly at their thresholds?              ``alarm_overflow``
+=====  ===============================================  ==============================
+
+Cover points
+------------
+
+``vy_track_cover`` counts these points at the ports in every run, and the runner
+prints the sum over the cases and the points that no case hit. Cycles are those of
+the interface, and a valley operation is taken to enter five cycles after the last
+beat of the last strobe of a 3- or 7-strobe page.
+
+==============================  ===================================================
+point                           hit when
+==============================  ===================================================
+lookup_run_of_8                 eight lookups are taken in consecutive cycles
+lookup_ready_low_rsp_full       lookup ready is low under a stalled response
+rsp_stall_100                   a response waits 100 cycles
+event_beats_result              an event is taken while a result is offered
+lookup_3_after_result           a lookup of the same field 3 cycles after a result
+lookup_4_after_result           the same, 4 cycles after
+lookup_3_after_event            a lookup of the same block 3 cycles after an event
+lookup_4_after_event            the same, 4 cycles after
+lookup_3_after_valley           a lookup of the same field 3 cycles after a valley
+                                entry
+lookup_4_after_valley           the same, 4 cycles after
+event_result_adjacent           an event and a result of one block in adjacent cycles
+event_next_to_valley            an event one cycle before or after a valley entry of
+                                its block
+result_next_to_valley           the same for a result of the same field
+register_access_cycle_0         an AW or AR handshake in cycle 0
+sense_taken_as_ready_rises      a beat taken in the cycle its ready rises, and the
+                                same for results, events and lookups
+reset_in_page                   reset falls inside a strobe page
+reset_with_lookups_out          reset falls with responses still owed
+sweep_write_near_valley         a ``CTRL.sweep`` write taken 0 to 4 cycles before a
+                                valley entry
+lookup_error                    a response with error set
+lookup_offset_saturated         a response offset of -128 or 127
+alarm_overflow_read             ``CNT_ALARM_OVF`` reads non-zero
+alarm_queue_full_read           ``ALARM_LEVEL`` reads 16
+drop_count_read                 ``CNT_DROPS`` reads non-zero
+irq_rise                        ``irq_o`` rises
+==============================  ===================================================
+
+Not checked
+-----------
+
+The tracking targets of the specification (distance from the error-minimizing offset,
+excess bit errors, soft reads to converge) are not measured here. The
+``channel_drift_tlc`` case feeds drifting pages and checks the arithmetic, and its
+strobe offsets follow the stimulus' own estimate instead of the tracker's lookups, so
+it is not a closed loop. No case uses a ``Blocks`` other than 2,048, and no case
+drives X or Z on an input. The testbench has no internal probes, so coverage of the
+RTL's own states comes only from Verilator line coverage with ``--coverage``.
