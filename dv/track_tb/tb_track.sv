@@ -285,8 +285,9 @@ module tb_track;
         line, fd
     ) > 0) begin
       lineno++;
-      while (line.len() > 0 && (line[line.len()-1] == "\n" || line[line.len()-1] == "\r"))
-      line = line.substr(0, line.len() - 2);
+      while (line.len() > 0 && (line[line.len()-1] == "\n" || line[line.len()-1] == 8'd13)) begin
+        line = line.substr(0, line.len() - 2);
+      end
       if (line.len() == 0 || line[0] == "#") continue;
       split = 0;
       while (split < line.len() && line[split] != " ") split++;
