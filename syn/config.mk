@@ -5,7 +5,9 @@ export VY_ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export DESIGN_NAME  ?= vy_nbldpc
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-export VERILOG_FILES = $(addprefix $(VY_ROOT)/rtl/,$(filter-out +incdir+%,$(shell cat $(VY_ROOT)/rtl/vy_nbldpc.f)))
+# The tracker and its units read their own file list
+VY_FILELIST := $(if $(filter vy_track%,$(DESIGN_NAME)),vy_track.f,vy_nbldpc.f)
+export VERILOG_FILES = $(addprefix $(VY_ROOT)/rtl/,$(filter-out +incdir+%,$(shell cat $(VY_ROOT)/rtl/$(VY_FILELIST))))
 export VERILOG_INCLUDE_DIRS = $(VY_ROOT)/rtl/common
 export VERILOG_DEFINES = -DSYNTHESIS -DVY_ASAP7_MACROS
 export SDC_FILE      = $(VY_ROOT)/syn/constraint.sdc

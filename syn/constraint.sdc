@@ -3,7 +3,7 @@ set clk_period 2353
 set clk_port [get_ports clk_i]
 create_clock -name clk -period $clk_period $clk_port
 
-# The ports of the whole design meet the board and keep 30 % of the period each way.
+# The ports of a whole block meet the board and keep 30 % of the period each way.
 # A unit placed alone meets the flops of its neighbouring units, and the timing of
 # the whole design in make synth times every path that crosses a unit boundary, so
 # a unit's ports keep 20 % each way and a path through the unit keeps 60 %.
@@ -13,7 +13,7 @@ foreach var {DESIGN_NAME VY_TOP} {
     set design $::env($var)
   }
 }
-set io_share [expr {$design eq "vy_nbldpc" ? 0.3 : 0.2}]
+set io_share [expr {$design in {vy_nbldpc vy_track} ? 0.3 : 0.2}]
 
 set inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {$io_share * $clk_period}] -clock clk $inputs
