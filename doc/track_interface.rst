@@ -209,7 +209,11 @@ read is dropped when one of these is seen:
   dropped read is being drained.
 
 A dropped read is counted once in ``CNT_DROPS`` and raises INPUT_ERR, in the cycle
-after the beat that showed the fault. The rest of its page is drained, and so is
+after the beat that showed the fault. A faulty first page that also ends an incomplete
+read drops two reads in that cycle, and both are counted. The page-type count is
+checked on the first page of a read only, so a change of ``CTRL.qlc`` during a read
+does not drop it. A read in progress when the port's ready falls (disable or sweep)
+goes on where it stopped once ready is high again. The rest of its page is drained, and so is
 every following page with a strobe index other than 0. A page with strobe index 0
 ends the draining and starts a new read. A page whose 72nd beat has no TLAST is
 drained up to and including its next beat with TLAST.
