@@ -153,7 +153,11 @@ case                          scenario        aim
 ``alarm_overflow``            alarm_overflow  24 alarms into the 16-entry queue, pops
                                               to empty and past it, pops racing alarms
 ``sense_input_errors``        sense_errors    every drop rule of the strobe input, each
-                                              followed by a good read
+                                              followed by a good read, and two drops in
+                                              one cycle
+``sense_stalls``              sense_stalls    reads held up in mid-page by a disable and
+                                              a sweep, and ``CTRL.qlc`` cleared during a
+                                              read of page type 3
 ``reset_traffic``             reset_traffic   resets cut into traffic, into the reset
                                               sweep, into lookups in flight and between
                                               a valley entry and its write-back, with

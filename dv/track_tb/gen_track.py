@@ -808,6 +808,19 @@ def scenario_sense_errors(stim, case, rng):
     seg.page(user(blk, 1, 1, 1, 0), p[1])
     seg.page(user(blk, 1, 1, 2, 12), p[2], beats=71, last_at=70)
     good(blk + 9, step=0, ptype=1)
+    # A faulty first page that also cuts a read short drops two reads at once
+    p = pages(3)
+    seg.page(user(blk, 0, 2, 0, -24), p[0])
+    seg.page(user(blk, 0, 2, 1, -16), p[1])
+    seg.page(user(blk, 0, 3, 0, -24), p[2])
+    good(blk + 10)
+    seg.page(user(blk, 0, 1, 0, -12), p[0])
+    seg.page(user(SWEEP + 1, 0, 1, 0, -12), p[1])
+    good(blk + 10)
+    seg.page(user(blk, 0, 1, 0, -12), p[0])
+    seg.page(user(blk, 0, 1, 1, 0), p[1])
+    seg.page(user(blk, 3, 1, 0, -12), p[2])
+    good(blk + 10, step=1)
     # Offsets at the ends of the byte, ascending, are fine
     seg.read(blk + 9, 2, 1, [-128, 0, 127], pages(3))
     seg.read(blk + 9, 2, 1, [127, -128, 0], pages(3))
@@ -815,6 +828,64 @@ def scenario_sense_errors(stim, case, rng):
     seg.finish_after()
     for block in range(blk, blk + 11):
         seg.table_read(block, 3)
+    seg.all_registers()
+    return stim
+
+
+def scenario_sense_stalls(stim, case, rng):
+    """Reads held up in the middle by a disable, a sweep and a change of the page-type count."""
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    enable(seg, qlc=True)
+    seg.w("IRQ_ENABLE", 0x9)
+    seg.add("axil", "mark", "ready")
+    seg.add("sense", "wait", "ready", 0)
+
+    def read_marked(block, ptype, label, step=2):
+        n = STEP_STROBES[step]
+        offsets = [o - 5 for o in DEFAULT_STEPS[step]]
+        counts = [int(c) for c in rng.integers(10, 3000, n - 1)]
+        pages = pages_from_counts(rng, counts)
+        for strobe in range(n):
+            seg.page(sense_user(block, ptype, step, strobe, offsets[strobe]), pages[strobe])
+            seg.add("sense", "mark", f"{label}{strobe}")
+
+    # QLC switched off during a read of page type 3, which is not dropped
+    read_marked(1600, 3, "qlc")
+    seg.add("axil", "wait", "qlc2", 20)
+    seg.w("CTRL", CTRL_ENABLE)
+    seg.add("axil", "wait", "qlc6", 20)
+    seg.w("CTRL", CTRL_ENABLE | CTRL_QLC)
+
+    # Disabled for a while in the middle of a page
+    read_marked(1601, 1, "off")
+    seg.add("axil", "wait", "off3", 30)
+    seg.w("CTRL", CTRL_QLC)
+    seg.add("axil", "idle", 60)
+    seg.w("CTRL", CTRL_ENABLE | CTRL_QLC)
+
+    # A sweep in the middle of a page
+    read_marked(1602, 2, "sweep", step=1)
+    seg.add("axil", "wait", "sweep1", 25)
+    seg.w("CTRL", CTRL_ENABLE | CTRL_QLC | CTRL_SWEEP)
+    seg.wait_sweep()
+
+    # Disabled between two pages and between two reads
+    read_marked(1603, 0, "between")
+    seg.add("axil", "wait", "between4", 1)
+    seg.w("CTRL", CTRL_QLC)
+    seg.add("axil", "idle", 30)
+    seg.w("CTRL", CTRL_ENABLE | CTRL_QLC)
+    read_marked(1604, 0, "next", step=0)
+    seg.add("axil", "wait", "next0", 0)
+    seg.w("CTRL", CTRL_QLC)
+    seg.add("axil", "idle", 10)
+    seg.w("CTRL", CTRL_ENABLE | CTRL_QLC)
+    read_marked(1605, 1, "last")
+    seg.add("sense", "mark", "sense_done")
+    seg.add("axil", "wait", "sense_done", 16)
+    for block in range(1600, 1606):
+        seg.table_read(block, 4)
     seg.all_registers()
     return stim
 
