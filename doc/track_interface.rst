@@ -318,7 +318,8 @@ with exactly one B and every accepted read with exactly one R. A write is accept
 the cycle of its last handshake on AW and W (they can come in either order), and a
 read in the cycle of its AR handshake. After its handshake, each of AWREADY, WREADY
 and ARREADY stays low up to and including the cycle in which the response of that
-access is accepted. In reset all three are low, and they can be high from cycle 0.
+access is accepted. Otherwise they are high, from cycle 0 on, and in reset all three
+are low. The two lowest address bits are ignored.
 
 A read executes in the cycle after its acceptance and returns the register's value
 in that cycle. RVALID is raised in the cycle after the read executes. A write
@@ -328,10 +329,12 @@ command of 1 or 2 and a block below ``Blocks``, and every write of ``ALARM_POP``
 firmware operations. Such a write executes in the first cycle from the cycle after
 its acceptance on in which it gets the slot (no valley operation enters and no sweep
 runs), and that cycle is its entry cycle e. ``TBL_CMD`` raises BVALID in cycle e+5,
-after its write-back, and a read command has loaded ``TBL_W`` in cycle e+4.
-``ALARM_POP`` raises BVALID in cycle e+1. A ``TBL_CMD`` with another command, or with
-a block of ``Blocks`` or more, makes no operation and is answered in the cycle after
-it executes, with SLVERR for the block out of range.
+after its write-back, and a read command loads ``TBL_W`` in cycle e+4, so a read of
+``TBL_W`` that executes in cycle e+5 or later returns the word.
+``ALARM_POP`` raises BVALID in cycle e+1. A ``TBL_CMD`` with another command makes no
+operation and is answered OKAY in the cycle after it executes. A command of 1 or 2
+with a block of ``Blocks`` or more makes no operation either, and is answered SLVERR
+in the cycle after it executes.
 
 A read and a write that execute in the same cycle on one register: the read returns
 the value before the write. A write of ``TBL_W`` while a table command waits is not
@@ -350,8 +353,10 @@ Reset
 While ``rst_ni`` is low every valid and ready output is low. Reset clears every
 register, counter, the alarm queue, the response FIFO, the operations in flight, any
 read in progress, and the lookups in flight, whose responses are lost. The table's
-contents are not kept: the sweep of the reset writes the default word (from the reset
-value of ``DEF_OFS``) into every block from cycle 0. The streaming inputs hold ready low
+contents are not kept: the sweep of the reset writes the default word into every
+block from cycle 0, and raises SWEEP_DONE like any sweep. Each block's default word
+takes ``DEF_OFS`` in its update cycle, which is the reset value unless firmware writes
+``DEF_OFS`` during the sweep. The streaming inputs hold ready low
 until the sweep is done and the tracker is enabled, and the register port accepts
 accesses from cycle 0. So firmware writes ``DEF_OFS`` and then ``CTRL.sweep`` when it
 needs other default offsets than 0, or restores saved words through the table window.

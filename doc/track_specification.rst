@@ -22,14 +22,23 @@ over the page's references. We call it the count of gap k, for k = 0 to n-2:
 The emptiest gap is the valley. The gap with the smallest count wins. Among equal
 counts the gap whose centre index is nearest (n-2)/2 wins, and among those the lower
 gap. So the order of preference at equal counts is 0, 1 for three strobes and 2, 3,
-1, 4, 0, 5 for seven. The measured valley v is the midpoint of the gap's two strobe
-offsets, rounded towards minus infinity:
+1, 4, 0, 5 for seven. The winning gap g then widens to the run of adjacent gaps that
+share its count, from gap lo up to gap hi, and the measured valley v is the midpoint
+of the run's outer strobe offsets, rounded towards minus infinity:
 
-    v = floor((o_g + o_(g+1)) / 2)
+    v = floor((o_lo + o_(hi+1)) / 2)
+
+A run of one gap gives the midpoint of that gap. The run matters where the valley is
+wider than the strobe spacing, so that several gaps are empty. Without it the tie
+rule would pick gap 2, whose midpoint sits 4 units below the centre of seven strobes
+spaced 8 apart, and the offset would creep down by 2 units a read while the valley
+stays empty.
 
 For example, strobes at -24, -16, -8, 0, 8, 16, 24 with counts 900, 410, 230, 230, 380,
-700 tie gaps 2 and 3 on count and on distance from the centre, so the lower one, gap
-2, wins and v = floor((-8 + 0) / 2) = -4.
+700 tie gaps 2 and 3 on count and on distance from the centre, so gap 2 wins. Gap 3
+shares its count, so the run is gaps 2 and 3 and v = floor((-8 + 8) / 2) = 0. With
+counts 900, 410, 230, 231, 380, 700 gap 2 wins alone and v = floor((-8 + 0) / 2) = -4.
+With every count 0 the run is all six gaps and v = 0.
 
 Offset update
 -------------
@@ -71,7 +80,7 @@ can re-arm and fire on every result; firmware keeps ``ERR_LOW`` at or below
 ``ERR_HIGH``.
 
 For example, with A = 4, ``ERR_HIGH`` = 100 and a steady count of 114 from L = 0, L
-rises by 114, 107, 100, ... and reaches 1,824 (I = 114), so TRACK fires once, when I
+rises by 114, 107, 101, ... and reaches 1,824 (I = 114), so TRACK fires once, when I
 first reaches 100. It fires again only after I has fallen below ``ERR_LOW``.
 
 Drifting channel
@@ -102,7 +111,10 @@ The run starts every page at offset 0 with the reset defaults (``GAIN`` 4, step-
 strobe offsets -24 to +24 in steps of 8). At each retention step r = 1 to 24, firmware
 looks up the page, reads it at step 2 around the returned offsets and passes the
 seven strobe pages to the tracker, then reads the page once at the tracked offset
-for the error count. From the fourth soft read on:
+for the error count. Each cell keeps its noise over the retention steps, so only the
+drift moves it. The error-minimizing offset is the whole offset with the fewest bit
+errors on the page's cells, and where several offsets share that count, the one
+nearest the tracked offset. From the fourth soft read on:
 
 ===============================================  =================================
 figure                                           target
@@ -110,12 +122,15 @@ figure                                           target
 distance of the tracked offset from the          at most 4 units (half the step-2
 error-minimizing offset, every page type         strobe spacing)
 excess bit errors of a read at the tracked        at most 10 % over the errors at
-offset, every page type                           the error-minimizing offset
+offset, every page type                           the error-minimizing offset, and
+                                                  none where that offset has none
 soft reads to reach the first two targets        at most 3 from a cold start
 from offset 0
 ===============================================  =================================
 
-The measurement runs at 9,216 cells a page, SNR 22 dB and 8 independent pages per
-page type, and gives the worst figure over pages and steps. QLC page types are
-served by the tracker, but the project's channel is TLC, so the targets are measured
-on TLC only.
+The measurement runs at 9,216 cells a page and 8 independent pages per page type,
+and gives the worst figure over pages and steps. It runs at two noise levels: SNR
+13 dB, where hard reads fail often enough that the decoder needs soft reads, and
+SNR 22 dB, where the valleys are wide and nearly empty. QLC page types are served
+by the tracker, but the project's channel is TLC, so the targets are measured on
+TLC only.
