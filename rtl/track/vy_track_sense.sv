@@ -1,0 +1,417 @@
+// Strobe-page intake of the tracker. Every beat is registered, checked against the
+// read in progress and written into a one-page buffer, while the beat of the previous
+// strobe is read back, XORed with it and counted into the current gap. When a gap's
+// last beat is counted it is compared with the best gap of the read, and after the
+// last page of a 3- or 7-strobe read the midpoint of the winning gap leaves as a
+// valley operation, four cycles after read_done_o.
+module vy_track_sense
+  import vy_track_pkg::*;
+#(
+    parameter int unsigned Blocks = 2048
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic stream_en_i,
+    input logic qlc_i,
+
+    input  logic                 s_axis_tvalid_i,
+    output logic                 s_axis_tready_o,
+    input  logic [    AxisW-1:0] s_axis_tdata_i,
+    input  logic                 s_axis_tlast_i,
+    input  logic [SenseHdrW-1:0] s_axis_tuser_i,
+
+    output logic    valley_valid_o,
+    output valley_t valley_o,
+    output logic    read_done_o,
+    output logic    read_drop_o
+);
+
+  `include "vy_assert.svh"
+
+  // verilator lint_off SYNCASYNCNET  // rst_ni also disables the assertions, that use is not a flop
+
+  localparam int unsigned GroupW = 16;
+  localparam int unsigned Groups = AxisW / GroupW;
+  localparam int unsigned GroupCountW = $clog2(GroupW + 1);
+  localparam int unsigned BeatPopW = $clog2(AxisW + 1);
+  localparam int unsigned RankW = 3;
+  localparam int unsigned PageBits = AxisW * BeatsPerPage;
+  localparam logic [BeatW-1:0] BeatLast = BeatW'(BeatsPerPage - 1);
+  localparam logic [BeatW-1:0] BeatOver = BeatW'(BeatsPerPage);
+  localparam logic [StepW-1:0] StepBad = 2'd3;
+  localparam logic [PtW-1:0] PtypeQlcOnly = 2'd3;
+
+  // Strobe index of the last page of a read
+  function automatic logic [StrobeW-1:0] last_strobe(input step_t step);
+    unique case (step)
+      2'd0:    return 3'd0;
+      2'd1:    return 3'd2;
+      default: return 3'd6;
+    endcase
+  endfunction
+
+  // Tie order of a gap, 0 wins. Seven strobes prefer gaps 2, 3, 1, 4, 0, 5.
+  function automatic logic [RankW-1:0] gap_rank(input step_t step, input logic [StrobeW-1:0] gap);
+    if (step != 2'd2) begin
+      return gap;
+    end
+    unique case (gap)
+      3'd0:    return 3'd4;
+      3'd1:    return 3'd2;
+      3'd2:    return 3'd0;
+      3'd3:    return 3'd1;
+      3'd4:    return 3'd3;
+      default: return 3'd5;
+    endcase
+  endfunction
+
+  function automatic logic [GroupCountW-1:0] popcount_group(input logic [GroupW-1:0] bits);
+    logic [3:0][2:0] quad;
+    for (int unsigned q = 0; q < 4; q++) begin
+      quad[q] = (3'(bits[4*q]) + 3'(bits[4*q+1])) + (3'(bits[4*q+2]) + 3'(bits[4*q+3]));
+    end
+    return (GroupCountW'(quad[0]) + GroupCountW'(quad[1])) +
+        (GroupCountW'(quad[2]) + GroupCountW'(quad[3]));
+  endfunction
+
+  typedef enum logic [1:0] {
+    ReadIdle,
+    ReadActive,
+    ReadDrain
+  } read_state_e;
+
+  // What the valley pick needs of a gap's last beat
+  typedef struct packed {
+    logic             gap_end;
+    logic             gap_first;
+    logic             read_end;
+    logic [RankW-1:0] rank;
+    ofs_t             mid;
+  } pick_ctl_t;
+
+  typedef struct packed {
+    logic      count;
+    logic      page_first;
+    pick_ctl_t pick;
+  } count_ctl_t;
+
+  // Intake
+  logic                                        beat_take;
+  logic        [   BeatW-1:0]                  next_index_q;
+  logic                                        beat_valid_q;
+  logic        [   AxisW-1:0]                  beat_data_q;
+  logic                                        beat_last_q;
+  sense_hdr_t                                  beat_hdr_q;
+  logic        [   BeatW-1:0]                  beat_index_q;
+
+  // Page and read state
+  logic                                        page_live_q;
+  sense_hdr_t                                  page_hdr_q;
+  ofs_t                                        page_mid_q;
+  read_state_e                                 read_state_q;
+  block_t                                      read_block_q;
+  ptype_t                                      read_ptype_q;
+  step_t                                       read_step_q;
+  logic        [ StrobeW-1:0]                  read_next_q;
+  ofs_t                                        read_offset_q;
+  block_t                                      valley_block_q;
+  ptype_t                                      valley_ptype_q;
+
+  // Count pipeline
+  logic        [   AxisW-1:0]                  prev_data;
+  logic        [  Groups-1:0][GroupCountW-1:0] group_count;
+  logic        [  Groups-1:0][GroupCountW-1:0] group_count_q;
+  count_ctl_t                                  ctl_group_q;
+  logic        [BeatPopW-1:0]                  beat_pop_q;
+  count_ctl_t                                  ctl_pop_q;
+  logic        [    GapW-1:0]                  gap_count_q;
+  pick_ctl_t                                   ctl_gap_q;
+
+  // Valley pick
+  logic        [    GapW-1:0]                  best_count_q;
+  logic        [   RankW-1:0]                  best_rank_q;
+  ofs_t                                        best_mid_q;
+  logic                                        gap_wins;
+  logic                                        valley_valid_q;
+  valley_t                                     valley_q;
+
+  assign s_axis_tready_o = stream_en_i;
+  assign beat_take = s_axis_tvalid_i && s_axis_tready_o;
+
+  // Beat index from TLAST alone. It is counted at acceptance because the buffer read
+  // must leave in that cycle, and it stops at 72 so an overlong page never addresses
+  // past the buffer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_index_q <= '0;
+    end else if (beat_take) begin
+      if (s_axis_tlast_i) begin
+        next_index_q <= '0;
+      end else if (next_index_q != BeatOver) begin
+        next_index_q <= next_index_q + 1'b1;
+      end
+    end
+  end
+
+  // Input register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      beat_last_q  <= 1'b0;
+      beat_hdr_q   <= '0;
+      beat_index_q <= '0;
+    end else begin
+      beat_valid_q <= beat_take;
+      if (beat_take) begin
+        beat_last_q  <= s_axis_tlast_i;
+        beat_hdr_q   <= sense_hdr_t'(s_axis_tuser_i);
+        beat_index_q <= next_index_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take) begin
+      beat_data_q <= s_axis_tdata_i;
+    end
+  end
+
+  // Previous strobe buffer. Every page of a live read is 72 beats long, so the read of
+  // beat n always comes well after the write of the previous strobe's beat n.
+  vy_ram_1r1w #(
+      .Words(BeatsPerPage),
+      .Width(AxisW)
+  ) u_page_buf (
+      .clk_i  (clk_i),
+      .we_i   (beat_valid_q && beat_index_q != BeatOver),
+      .waddr_i(beat_index_q),
+      .wdata_i(beat_data_q),
+      .re_i   (beat_take && next_index_q != BeatOver),
+      .raddr_i(next_index_q),
+      .rdata_o(prev_data)
+  );
+
+  // Beat checks
+  sense_hdr_t          hdr;
+  ofs_t                page_offset;
+  logic                first;
+  logic                last_beat;
+  logic                length_fault;
+  logic                new_read;
+  logic                first_bad;
+  logic                next_bad;
+  logic                start_live;
+  logic                start_drop;
+  logic                page_live;
+  logic                beat_fault;
+  logic                beat_ok;
+  logic                page_end;
+  logic                read_end;
+  ofs_t                mid;
+  logic       [OfsW:0] offset_sum;
+
+  assign hdr = beat_hdr_q;
+  assign page_offset = hdr.offset;
+  assign first = (beat_index_q == '0);
+  assign last_beat = (beat_index_q == BeatLast);
+  assign length_fault = beat_last_q ? !last_beat : last_beat;
+  assign new_read = (hdr.strobe == '0);
+
+  assign first_bad = (hdr.step == StepBad) || (32'(hdr.block) >= Blocks) ||
+      (!qlc_i && hdr.ptype == PtypeQlcOnly);
+  assign next_bad = (hdr.strobe != read_next_q) || (hdr.block != read_block_q) ||
+      (hdr.ptype != read_ptype_q) || (hdr.step != read_step_q) ||
+      (page_offset <= read_offset_q);
+
+  // A strobe-0 page drops an incomplete read and then stands on its own checks
+  always_comb begin
+    if (new_read) begin
+      start_live = !first_bad;
+      start_drop = first_bad || (read_state_q == ReadActive);
+    end else begin
+      unique case (read_state_q)
+        ReadActive: begin
+          start_live = !next_bad;
+          start_drop = next_bad;
+        end
+        ReadDrain: begin
+          start_live = 1'b0;
+          start_drop = 1'b0;
+        end
+        default: begin
+          start_live = 1'b0;
+          start_drop = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  assign page_live = first ? start_live : page_live_q;
+  assign beat_fault = page_live && (length_fault || (!first && hdr != page_hdr_q));
+  assign beat_ok = page_live && !beat_fault;
+  assign page_end = beat_ok && last_beat;
+  assign read_end = page_end && (hdr.strobe == last_strobe(hdr.step));
+
+  // Two drops in one beat (an abandoned read and a bad new one) give a single pulse
+  assign read_drop_o = beat_valid_q && ((first && start_drop) || beat_fault);
+  assign read_done_o = beat_valid_q && read_end;
+
+  // Floor of the midpoint, as the 9-bit sum shifted right
+  assign offset_sum = {read_offset_q[OfsW-1], read_offset_q} + {hdr.offset[OfsW-1], hdr.offset};
+  assign mid = ofs_t'(offset_sum >> 1);
+
+  // Page and read state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_live_q    <= 1'b0;
+      page_hdr_q     <= '0;
+      page_mid_q     <= '0;
+      read_state_q   <= ReadIdle;
+      read_block_q   <= '0;
+      read_ptype_q   <= '0;
+      read_step_q    <= '0;
+      read_next_q    <= '0;
+      read_offset_q  <= '0;
+      valley_block_q <= '0;
+      valley_ptype_q <= '0;
+    end else if (beat_valid_q) begin
+      page_live_q <= beat_ok;
+
+      if (first) begin
+        page_hdr_q <= hdr;
+      end
+
+      if (first && start_live) begin
+        page_mid_q    <= mid;
+        read_block_q  <= hdr.block;
+        read_ptype_q  <= hdr.ptype;
+        read_step_q   <= hdr.step;
+        read_next_q   <= hdr.strobe + 1'b1;
+        read_offset_q <= hdr.offset;
+      end
+
+      // An abandoned read is dropped, but its strobe-0 successor still starts
+      if (first && new_read && beat_ok) begin
+        read_state_q <= ReadActive;
+      end else if (read_drop_o) begin
+        read_state_q <= ReadDrain;
+      end else if (read_end) begin
+        read_state_q <= ReadIdle;
+      end
+
+      if (read_end) begin
+        valley_block_q <= hdr.block;
+        valley_ptype_q <= hdr.ptype;
+      end
+    end
+  end
+
+  // Popcount, first half
+  always_comb begin
+    for (int unsigned g = 0; g < Groups; g++) begin
+      group_count[g] = popcount_group(beat_data_q[g*GroupW+:GroupW] ^ prev_data[g*GroupW+:GroupW]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    group_count_q <= group_count;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_group_q <= '0;
+    end else begin
+      ctl_group_q.count          <= beat_valid_q && beat_ok && !new_read;
+      ctl_group_q.page_first     <= first;
+      ctl_group_q.pick.gap_end   <= beat_valid_q && page_end && !new_read;
+      ctl_group_q.pick.gap_first <= (hdr.strobe == 3'd1);
+      ctl_group_q.pick.read_end  <= beat_valid_q && read_end && !new_read;
+      ctl_group_q.pick.rank      <= gap_rank(hdr.step, hdr.strobe - 3'd1);
+      ctl_group_q.pick.mid       <= page_mid_q;
+    end
+  end
+
+  // Popcount, second half
+  always_ff @(posedge clk_i) begin
+    beat_pop_q <= ((BeatPopW'(group_count_q[0]) + BeatPopW'(group_count_q[1])) +
+                   (BeatPopW'(group_count_q[2]) + BeatPopW'(group_count_q[3]))) +
+                  ((BeatPopW'(group_count_q[4]) + BeatPopW'(group_count_q[5])) +
+                   (BeatPopW'(group_count_q[6]) + BeatPopW'(group_count_q[7])));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_pop_q <= '0;
+    end else begin
+      ctl_pop_q <= ctl_group_q;
+    end
+  end
+
+  // Gap count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_count_q <= '0;
+      ctl_gap_q   <= '0;
+    end else begin
+      ctl_gap_q <= ctl_pop_q.pick;
+      if (ctl_pop_q.count) begin
+        gap_count_q <= (ctl_pop_q.page_first ? '0 : gap_count_q) + GapW'(beat_pop_q);
+      end
+    end
+  end
+
+  // Valley pick
+  assign gap_wins = ctl_gap_q.gap_first || (gap_count_q < best_count_q) ||
+      ((gap_count_q == best_count_q) && (ctl_gap_q.rank < best_rank_q));
+
+  always_ff @(posedge clk_i) begin
+    if (ctl_gap_q.gap_end && gap_wins) begin
+      best_count_q <= gap_count_q;
+      best_rank_q  <= ctl_gap_q.rank;
+      best_mid_q   <= ctl_gap_q.mid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valley_valid_q <= 1'b0;
+      valley_q       <= '0;
+    end else begin
+      valley_valid_q <= ctl_gap_q.read_end;
+      if (ctl_gap_q.read_end) begin
+        valley_q.valley <= gap_wins ? ctl_gap_q.mid : best_mid_q;
+        valley_q.ptype  <= valley_ptype_q;
+        valley_q.block  <= valley_block_q;
+      end
+    end
+  end
+
+  assign valley_valid_o = valley_valid_q;
+  assign valley_o = valley_q;
+
+  // Checks
+  logic [AxisW+SenseHdrW:0] port_payload;
+  logic                     valley_read_end;
+  logic                     read_busy;
+
+  assign port_payload = {s_axis_tlast_i, s_axis_tuser_i, s_axis_tdata_i};
+  assign valley_read_end = read_done_o && (hdr.step != 2'd0);
+  assign read_busy = (read_state_q == ReadActive);
+
+  `VY_ASSERT_INIT(a_eight_groups, Groups == 8)
+  `VY_ASSERT_INIT(a_page_fits, PageBits < (1 << GapW) && BeatsPerPage <= (1 << BeatW))
+  `VY_ASSERT_HANDSHAKE(a_sense_in, s_axis_tvalid_i, s_axis_tready_o, port_payload)
+  `VY_ASSERT(a_ready_low_in_reset, !rst_ni |-> !s_axis_tready_o, clk_i, 1'b1)
+  `VY_ASSERT(a_valley_per_read, valley_valid_o == $past(valley_read_end, LatValley - 1))
+  `VY_ASSERT(a_done_or_drop, !(read_done_o && read_drop_o))
+  `VY_PROVE(a_beat_pop_max, beat_pop_q <= BeatPopW'(AxisW))
+  `VY_PROVE(a_gap_count_max, gap_count_q <= GapW'(PageBits))
+  `VY_PROVE(a_over_page_drained, !beat_valid_q || beat_index_q != BeatOver || !page_live_q)
+  `VY_PROVE(a_live_page_in_read, !beat_valid_q || first || !page_live_q || read_busy)
+  `VY_PROVE(a_next_strobe, !read_busy || read_next_q <= last_strobe(read_step_q) + 3'd1)
+  `VY_PROVE(
+      a_mid_in_gap,
+      !(beat_valid_q && first && start_live && !new_read) || (mid >= read_offset_q && mid < page_offset))
+
+endmodule
