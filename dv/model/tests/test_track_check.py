@@ -1,0 +1,231 @@
+"""Replay checker of the tracker model on traces built by hand."""
+
+from collections import deque
+
+import pytest
+
+from vy_track_model import Handshakes, Tracker, check_trace
+from vy_track_model import regs as r
+from vy_track_model.arith import (make_event, make_lookup, make_response, make_result,
+                                  make_sense_header)
+from vy_track_model.trace import TraceWriter
+
+CHANNELS = ("sense", "res", "ev", "lkreq", "aw", "w", "ar")
+
+
+class Bench:
+    """Drives the model as if it were the block and writes the trace of the run."""
+
+    def __init__(self, blocks=4, reset_samples=2):
+        self.model = Tracker(blocks)
+        self.writer = TraceWriter()
+        self.offers = {name: deque() for name in CHANNELS}
+        self.rsp_ready = lambda t: 1
+        self.seen = []
+        for _ in range(reset_samples):
+            self.writer.sample(rst=0)
+
+    def offer(self, channel, payload, at=0):
+        self.offers[channel].append((at, payload))
+
+    def write(self, address, data, at=0):
+        self.offer("aw", address, at)
+        self.offer("w", (data, 0xF), at)
+
+    def read(self, address, at=0):
+        self.offer("ar", address, at)
+
+    def page(self, block, ptype, step, strobe, offset, data=(0,) * 72, at=0, beats=72):
+        tuser = make_sense_header(block, ptype, step, strobe, offset)
+        for k in range(beats):
+            self.offer("sense", (tuser, int(k == beats - 1), data[k % len(data)]), at)
+
+    def _valid(self, channel, t):
+        queue = self.offers[channel]
+        return int(bool(queue) and queue[0][0] <= t)
+
+    def run(self, cycles):
+        model = self.model
+        for _ in range(cycles):
+            t = model.t
+            valid = {name: self._valid(name, t) for name in CHANNELS}
+            inputs = (valid["sense"], valid["res"], valid["ev"], valid["lkreq"],
+                      self.rsp_ready(t), valid["aw"], valid["w"], 1, valid["ar"], 1)
+            out = model.outputs(valid["ev"])
+            outputs = tuple(out[name] for name in
+                            ("sense_tready", "res_ready", "ev_ready", "lk_req_ready",
+                             "lk_rsp_valid", "awready", "wready", "bvalid", "arready",
+                             "rvalid", "irq"))
+            ready = dict(sense=out["sense_tready"], res=out["res_ready"], ev=out["ev_ready"],
+                         lkreq=out["lk_req_ready"], aw=out["awready"], w=out["wready"],
+                         ar=out["arready"])
+            taken = {name: self.offers[name].popleft()[1]
+                     for name in CHANNELS if valid[name] and ready[name]}
+            events = dict(taken)
+            rsp = model.head_response()
+            if rsp is not None:
+                events["rspdata"] = rsp
+            hs = Handshakes(sense=taken.get("sense"), res=taken.get("res"), ev=taken.get("ev"),
+                            lkreq=taken.get("lkreq"), aw=taken.get("aw"),
+                            w=taken["w"][0] if "w" in taken else None, ar=taken.get("ar"))
+            if rsp is not None and self.rsp_ready(t):
+                events["lkrsp"] = rsp
+                hs.lkrsp = True
+                self.seen.append((t, "rsp", rsp))
+            if out["bvalid"]:
+                events["b"] = model.pending_b()
+                hs.b = True
+                self.seen.append((t, "b", model.pending_b()))
+            if out["rvalid"]:
+                events["r"] = model.pending_r()
+                hs.r = True
+                self.seen.append((t, "r", model.pending_r()))
+            self.writer.sample(1, inputs, outputs, **events)
+            model.advance(hs)
+        return self
+
+    def lines(self):
+        return self.writer.finish()
+
+
+def save(tmp_path, lines, name="case.trace"):
+    path = tmp_path / name
+    path.write_text("\n".join(lines) + "\n")
+    return path
+
+
+def enabled_bench(blocks=4):
+    bench = Bench(blocks)
+    bench.write(r.CTRL, 1)
+    return bench
+
+
+def test_generated_trace_passes(tmp_path):
+    bench = enabled_bench()
+    bench.offer("lkreq", make_lookup(5, 1, 0, 2), at=8)
+    bench.offer("res", make_result(1, 0, 3), at=8)
+    bench.read(r.CNT_RESULTS, at=3)
+    bench.run(40)
+    result = check_trace(save(tmp_path, bench.lines()), blocks=4)
+    assert result.ok, result.errors[:5]
+    assert result.counts["lookups"] == 1
+    assert result.counts["responses"] == 1
+
+
+def test_hand_written_lookup_after_reset(tmp_path):
+    """Every output of this trace is written from the interface by hand: with 4 blocks
+    the reset sweep keeps the streams low in cycles 0 to 7, CTRL.enable written in
+    cycle 0 executes in 1 and answers in 2, and a lookup accepted in 8 answers in 12."""
+    step2 = (-24, -16, -8, 0, 8, 16, 24)
+    rsp = make_response(0x2A, step2)
+    lines = ["0 RST 0", "0 IN 0 0 0 0 0 0 0 0 0 0", "0 OUT 0 0 0 0 0 0 0 0 0 0 0",
+             "1 RST 1", "1 IN 0 0 0 0 1 1 1 1 0 1", "1 OUT 0 0 0 0 0 1 1 0 1 0 0",
+             "1 AW 4", "1 W 1 f",
+             "2 IN 0 0 0 0 1 0 0 1 0 1", "2 OUT 0 0 0 0 0 0 0 0 1 0 0",
+             "3 OUT 0 0 0 0 0 0 0 1 1 0 0", "3 B 0",
+             "4 OUT 0 0 0 0 0 1 1 0 1 0 0",
+             "9 IN 0 0 0 1 1 0 0 1 0 1", "9 OUT 1 1 1 1 0 1 1 0 1 0 0",
+             "9 LKREQ 800002a", "10 IN 0 0 0 0 1 0 0 1 0 1",
+             "13 OUT 1 1 1 1 1 1 1 0 1 0 0", "13 LKRSP " + f"{rsp:x}",
+             "13 RSPDATA " + f"{rsp:x}", "14 OUT 1 1 1 1 0 1 1 0 1 0 0", "20 END"]
+    result = check_trace(save(tmp_path, lines), blocks=4)
+    assert result.ok, result.errors[:5]
+
+
+def fault_lines(lines, n, kind, replace):
+    out = []
+    for line in lines:
+        fields = line.split(" ")
+        if int(fields[0]) == n and fields[1] == kind:
+            line = replace(line)
+        out.append(line)
+    return out
+
+
+def base_lookup_trace():
+    bench = enabled_bench()
+    bench.offer("lkreq", make_lookup(7, 2, 1, 1), at=8)
+    bench.run(30)
+    return bench.lines(), [item for item in bench.seen if item[1] == "rsp"][0]
+
+
+def test_wrong_response_is_caught(tmp_path):
+    lines, (n_rsp, _, rsp) = base_lookup_trace()
+    n = n_rsp + 2
+    bad = rsp ^ (1 << 64)
+    lines = fault_lines(lines, n, "LKRSP", lambda line: f"{n} LKRSP {bad:x}")
+    lines = fault_lines(lines, n, "RSPDATA", lambda line: f"{n} RSPDATA {bad:x}")
+    result = check_trace(save(tmp_path, lines), blocks=4)
+    assert not result.ok
+    assert any("response expected" in error for error in result.errors)
+
+
+def test_ready_one_cycle_early_is_caught(tmp_path):
+    """The streams come up in cycle 8 after the 4-block sweep, and a trace that shows
+    lk_req_ready in cycle 7 fails."""
+    lines, _ = base_lookup_trace()
+    first = next(line for line in lines if line.split(" ")[1] == "OUT" and line.endswith(
+        "1 1 1 1 0 1 1 0 1 0 0"))
+    n = int(first.split(" ")[0])
+    early = [line for line in lines if line.split(" ")[0] != str(n - 1) or
+             line.split(" ")[1] != "OUT"]
+    index = next(i for i, line in enumerate(early) if int(line.split(" ")[0]) > n - 1)
+    early.insert(index, f"{n - 1} OUT 0 0 0 1 0 1 1 0 1 0 0")
+    result = check_trace(save(tmp_path, early), blocks=4)
+    assert not result.ok
+    assert any(error.startswith(f"sample {n - 1}: lk_req_ready expected 0 seen 1")
+               for error in result.errors)
+
+
+def test_response_one_cycle_early_is_caught(tmp_path):
+    lines, (n_rsp, _, rsp) = base_lookup_trace()
+    n = n_rsp + 2
+    shifted = []
+    for line in lines:
+        fields = line.split(" ")
+        if int(fields[0]) == n and fields[1] in ("OUT", "LKRSP", "RSPDATA"):
+            fields[0] = str(n - 1)
+        shifted.append(" ".join(fields))
+    shifted.sort(key=lambda line: int(line.split(" ")[0]))
+    shifted.insert(shifted.index(f"{n - 1} RSPDATA {rsp:x}") + 1,
+                   f"{n} OUT 1 1 1 1 0 1 1 0 1 0 0")
+    result = check_trace(save(tmp_path, shifted), blocks=4)
+    assert not result.ok
+    assert any("lk_rsp_valid expected 0 seen 1" in error for error in result.errors)
+
+
+def test_wrong_register_value_is_caught(tmp_path):
+    bench = enabled_bench()
+    bench.read(r.ID, at=3)
+    bench.run(20)
+    n, _, (data, resp) = [item for item in bench.seen if item[1] == "r"][0]
+    assert data == 0x5654_0100 and resp == r.OKAY
+    lines = fault_lines(bench.lines(), n + 2, "R", lambda line: f"{n + 2} R 56540101 0")
+    result = check_trace(save(tmp_path, lines), blocks=4)
+    assert not result.ok
+
+
+@pytest.mark.parametrize("text", ["", "0 RST 1\n0 IN 0 0 0 0 0 0 0 0 0 0\n",
+                                  "0 RST 1\n0 IN 0 0 0 0 0 0 0 0 0 0\n0 OUT 0 0 0 0 0 0\n0 END\n",
+                                  "0 RST 1\n0 OUT 0 0 0 0 0 0 0 0 0 0 0\n0 IN 0 0 0 0 0 0 0 0 0 0\n0 END\n",
+                                  "0 END\n1 RST 0\n"])
+def test_bad_traces_fail(tmp_path, text):
+    path = tmp_path / "bad.trace"
+    path.write_text(text)
+    result = check_trace(path, blocks=4)
+    assert not result.ok
+    assert result.errors[0].startswith("trace:")
+
+
+def test_missing_trace_fails(tmp_path):
+    assert not check_trace(tmp_path / "absent.trace").ok
+
+
+def test_truncated_trace_fails(tmp_path):
+    bench = enabled_bench()
+    bench.offer("lkreq", make_lookup(1, 0, 0, 0), at=8)
+    bench.run(20)
+    lines = bench.lines()
+    assert check_trace(save(tmp_path, lines), blocks=4).ok
+    assert not check_trace(save(tmp_path, lines[:-1], "cut.trace"), blocks=4).ok
+    assert not check_trace(save(tmp_path, lines[:len(lines) // 2], "half.trace"), blocks=4).ok
