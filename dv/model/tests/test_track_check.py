@@ -22,6 +22,7 @@ class Bench:
         self.offers = {name: deque() for name in CHANNELS}
         self.rsp_ready = lambda t: 1
         self.seen = []
+        self.taken = []
         for _ in range(reset_samples):
             self.writer.sample(rst=0)
 
@@ -62,6 +63,7 @@ class Bench:
             taken = {name: self.offers[name].popleft()[1]
                      for name in CHANNELS if valid[name] and ready[name]}
             events = dict(taken)
+            self.taken += [(t, name, payload) for name, payload in taken.items()]
             rsp = model.head_response()
             if rsp is not None:
                 events["rspdata"] = rsp
@@ -83,6 +85,9 @@ class Bench:
             self.writer.sample(1, inputs, outputs, **events)
             model.advance(hs)
         return self
+
+    def cycles_of(self, channel):
+        return [t for t, name, _ in self.taken if name == channel]
 
     def lines(self):
         return self.writer.finish()
