@@ -6,7 +6,7 @@ import pytest
 
 from vy_track_model import Handshakes, Tracker, check_trace
 from vy_track_model import regs as r
-from vy_track_model.arith import (make_event, make_lookup, make_response, make_result,
+from vy_track_model.arith import (make_lookup, make_response, make_result,
                                   make_sense_header)
 from vy_track_model.trace import TraceWriter
 

@@ -1,6 +1,6 @@
 """Transaction model of the read-reference tracker vy_track."""
 
-from .check import Result, check_trace
+from .replay import Result, check_trace
 from .tracker import Handshakes, Tracker
 
 __all__ = ["Handshakes", "Result", "Tracker", "check_trace"]

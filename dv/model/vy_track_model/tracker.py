@@ -100,7 +100,6 @@ class Tracker:
         self.b = None
         self.r = None
         self._sweep_request = False
-        self.counts["resets"] += 1
 
     # State of the current cycle
 
@@ -209,10 +208,12 @@ class Tracker:
         if hs.ev is not None:
             event = event_fields(hs.ev)
             self._bump(r.CNT_EVENTS)
+            self.counts["events"] += 1
             self._enter(Op("erase" if event["erase"] else "event", t, event["block"]))
         if hs.res is not None:
             result = result_fields(hs.res)
             self._bump(r.CNT_RESULTS)
+            self.counts["results"] += 1
             self._enter(Op("result", t, result["block"], result["ptype"], result))
 
         # Updates and write-backs
