@@ -126,7 +126,8 @@ case                          scenario        aim
 ``valley_known_gaps_gain5``   known_gaps      the same at gain 5, so the rounding of
                                               the step is used
 ``valley_ties``               ties            equal minimum counts on every pair of
-                                              gaps, all gaps equal, counts of 0 and 9,216
+                                              gaps, runs of adjacent equal gaps, all
+                                              gaps equal, counts of 0 and 9,216
 ``offset_clamp``              clamp           raw offsets on, one past and far past
                                               ``OFS_MIN`` and ``OFS_MAX`` with gains 0,
                                               1, 4, 8 and 15, and LIMIT alarms

@@ -93,7 +93,12 @@ def valley(offsets, counts):
     n = len(offsets)
     centre = (n - 2) / 2
     best = min(range(n - 1), key=lambda g: (counts[g], abs(g - centre), g))
-    return (offsets[best] + offsets[best + 1]) // 2
+    low = high = best
+    while low > 0 and counts[low - 1] == counts[best]:
+        low -= 1
+    while high < n - 2 and counts[high + 1] == counts[best]:
+        high += 1
+    return (offsets[low] + offsets[high + 1]) // 2
 
 
 class Segment:
@@ -301,7 +306,7 @@ def scenario_known_gaps(stim, case, rng):
 
 
 def scenario_ties(stim, case, rng):
-    """Equal minimum counts on every pair of gaps, all gaps equal, and the count limits."""
+    """Equal minimum counts on every pair of gaps, runs of equal gaps, and the count limits."""
     seg = stim.segment()
     traffic_gaps(seg, case)
     enable(seg)
@@ -314,6 +319,10 @@ def scenario_ties(stim, case, rng):
             counts[a] = counts[b] = 120
             patterns.append(counts)
     patterns += [[0] * 6, [9216] * 6, [777] * 6, [0, 0, 9216, 9216, 0, 0], [9216, 0, 0, 0, 0, 9216]]
+    # Runs of adjacent equal gaps around the winner, and equal gaps cut off by a larger one
+    patterns += [[5, 0, 0, 0, 5, 5], [0, 0, 0, 0, 0, 9], [9, 0, 0, 0, 0, 0], [3, 3, 9, 3, 3, 3],
+                 [4, 4, 4, 9, 9, 9], [9, 9, 9, 4, 4, 4], [7, 2, 3, 2, 2, 7], [2, 2, 2, 9, 2, 2],
+                 [900, 410, 230, 230, 380, 700], [900, 410, 230, 231, 380, 700]]
     three = [[5, 5], [0, 0], [9216, 9216], [9216, 0], [0, 9216]]
     block = 300
     for counts in patterns:
@@ -1040,7 +1049,7 @@ def scenario_registers(stim, case, rng):
     for addr in (0x03C, 0x048, 0x04C, 0x06C, 0x070, 0x07C, 0x0A0, 0x100, 0xFFC, 0x800):
         seg.w_addr(addr, 0xFFFFFFFF)
         seg.r_addr(addr)
-    # Misaligned addresses name no register
+    # The two low address bits are ignored
     for addr in (0x001, 0x006, 0x083):
         seg.r_addr(addr)
     seg.w("IRQ_ENABLE", 0xF)
