@@ -79,8 +79,12 @@ module vy_track_pipe
   } op_t;
 
   localparam int unsigned SumW = LevelW + AlphaMax;
+  localparam int unsigned GainFrac = 3;
+  localparam int unsigned GainSw = GainW + 1;
+  localparam int unsigned GainUnit = 1 << GainFrac;
   localparam int unsigned OfsSumW = 14;
-  localparam int unsigned RawW = OfsSumW - 3;
+  localparam int unsigned RawW = OfsSumW - GainFrac;
+  localparam int unsigned MarkW = SumW + LevelFrac;
   localparam logic [TableAw-1:0] LastBlock = TableAw'(Blocks - 1);
 
   /* verilator lint_off UNUSEDSIGNAL */  // the result's step does not enter the update
@@ -95,11 +99,13 @@ module vy_track_pipe
   logic               busy_q;
   logic               sweep_active_q;
   logic [TableAw-1:0] sweep_block_q;
+  logic [TableAw-1:0] sweep_next;
   logic               sweep_slot;
   logic               sweep_begin;
   logic               sweep_end;
 
   assign sweep_slot  = sweep_active_q && !valley_valid_i;
+  assign sweep_next  = sweep_block_q + 1'b1;
   assign sweep_begin = sweep_start_i && !busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,7 +124,7 @@ module vy_track_pipe
         end
         if (sweep_slot) begin
           sweep_active_q <= sweep_block_q != LastBlock;
-          sweep_block_q  <= (sweep_block_q == LastBlock) ? '0 : sweep_block_q + 1'b1;
+          sweep_block_q  <= (sweep_block_q == LastBlock) ? '0 : sweep_next;
         end
       end
     end
@@ -269,11 +275,11 @@ module vy_track_pipe
   assign start_word = fwd_prev3_q ? word4_q : base3_q;
   assign field      = start_word[op3_q.ptype];
 
-  // Offset move. With K = 8 - GAIN, x + round(q / 8) is (K * x + v * GAIN + r) >>> 3,
-  // where r is 4 for q >= 0 and 3 for q < 0. This keeps the multiply by the
-  // configuration off the path from the start word.
-  logic signed [        4:0] gain_inv;
-  logic signed [        4:0] gain_signed;
+  // Offset move. We fold x + round(q / 8) into (K * x + v * GAIN + r) >>> 3 with
+  // K = 8 - GAIN and r = 4 for q >= 0, 3 for q < 0, so the start word meets a single
+  // small multiply-add instead of a subtract, multiply, rounding and add in series.
+  logic signed [ GainSw-1:0] gain_inv;
+  logic signed [ GainSw-1:0] gain_signed;
   logic signed [OfsSumW-1:0] valley_gain;
   logic signed [OfsSumW-1:0] round_add;
   logic signed [OfsSumW-1:0] offset_sum;
@@ -283,11 +289,11 @@ module vy_track_pipe
   ofs_t                      offset_new;
 
   assign gain_signed = $signed({1'b0, cfg_i.gain});
-  assign gain_inv    = 5'sd8 - gain_signed;
+  assign gain_inv    = $signed(GainSw'(GainUnit)) - gain_signed;
   assign valley_gain = OfsSumW'(op3_q.valley) * OfsSumW'(gain_signed);
   assign round_add   = (op3_q.valley >= field.offset) ? OfsSumW'(4) : OfsSumW'(3);
   assign offset_sum  = OfsSumW'(field.offset) * OfsSumW'(gain_inv) + valley_gain + round_add;
-  assign offset_raw  = RawW'(offset_sum >>> 3);
+  assign offset_raw  = RawW'(offset_sum >>> GainFrac);
   assign over_max    = offset_raw > RawW'(cfg_i.ofs_max);
   assign under_min   = offset_raw < RawW'(cfg_i.ofs_min);
 
@@ -301,16 +307,16 @@ module vy_track_pipe
     end
   end
 
-  // Error level. L' = ((2^A - 1) * L + t + bias) >> A, with bias 2^A - 1 when t >= L,
-  // rounds the step away from zero. The thresholds are compared against the sum
-  // before the shift, with the shift moved onto the configuration side.
+  // Error level. L' = ((2^A - 1) * L + t + bias) >> A with bias 2^A - 1 for t >= L
+  // gives the step rounded away from zero. The thresholds are shifted left instead
+  // and compared with the sum, which keeps the shifter off the alarm path.
   logic [AlphaW-1:0] alpha;
   logic [LevelW-1:0] target;
   logic [LevelW-1:0] round_bias;
   logic [  SumW-1:0] level_sum;
   logic [LevelW-1:0] level_new;
-  logic [SumW+4-1:0] high_mark;
-  logic [SumW+4-1:0] low_mark;
+  logic [ MarkW-1:0] high_mark;
+  logic [ MarkW-1:0] low_mark;
   logic              level_high;
   logic              level_low;
 
@@ -320,10 +326,10 @@ module vy_track_pipe
   assign level_sum  = (SumW'(field.level) << alpha) - SumW'(field.level) + SumW'(target) +
       SumW'(round_bias);
   assign level_new = LevelW'(level_sum >> alpha);
-  assign high_mark = (SumW + 4)'({cfg_i.err_high, LevelFrac'(0)}) << alpha;
-  assign low_mark = (SumW + 4)'({cfg_i.err_low, LevelFrac'(0)}) << alpha;
-  assign level_high = (SumW + 4)'(level_sum) >= high_mark;
-  assign level_low = (SumW + 4)'(level_sum) < low_mark;
+  assign high_mark = MarkW'({cfg_i.err_high, LevelFrac'(0)}) << alpha;
+  assign low_mark = MarkW'({cfg_i.err_low, LevelFrac'(0)}) << alpha;
+  assign level_high = MarkW'(level_sum) >= high_mark;
+  assign level_low = MarkW'(level_sum) < low_mark;
 
   // New word
   logic         ptype_bad;
@@ -476,7 +482,11 @@ module vy_track_pipe
   assign op_bad_o      = bad4_q;
 
   // Checks
-  `VY_PROVE(a_one_op, $onehot0({valley_valid_i, sweep_slot, fw_grant_o, ev_take, res_take}))
+  logic [4:0] takers;
+
+  assign takers = {valley_valid_i, sweep_slot, fw_grant_o, ev_take, res_take};
+
+  `VY_PROVE(a_one_op, (takers & (takers - 1'b1)) == '0)
   `VY_PROVE(a_ev_ready, ev_ready_o == (cfg_i.enable && !busy_o && !valley_valid_i && !fw_grant_o))
   `VY_PROVE(a_res_ready, res_ready_o == (ev_ready_o && !ev_valid_i))
   `VY_PROVE(a_write_range, !copy_we_o || 32'(copy_waddr_o) < Blocks)
@@ -485,7 +495,7 @@ module vy_track_pipe
   `VY_PROVE(a_sweep_done_busy, !sweep_done_o || busy_o)
   `VY_ASSERT(a_sweep_step,
              sweep_slot && sweep_block_q != LastBlock |=> sweep_active_q && sweep_block_q == $past
-             (sweep_block_q) + 1'b1)
+             (sweep_next))
   `VY_ASSERT(a_sweep_last, sweep_slot && sweep_block_q == LastBlock |=> !sweep_active_q)
   `VY_ASSERT(a_sweep_tail, sweep_slot && sweep_block_q == LastBlock |-> ##4 sweep_done_o)
   `VY_ASSERT(a_sweep_ends, sweep_done_o |=> !busy_o)
