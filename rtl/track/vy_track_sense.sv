@@ -1,9 +1,9 @@
 // Strobe-page intake of the tracker. Every beat is registered, checked against the
 // read in progress and written into a one-page buffer, while the beat of the previous
-// strobe is read back, XORed with it and counted into the current gap. When a gap's
-// last beat is counted it is compared with the best gap of the read, and after the
-// last page of a 3- or 7-strobe read the midpoint of the winning gap leaves as a
-// valley operation, four cycles after read_done_o.
+// strobe is read back, XORed with it and counted into the current gap. Finished gaps
+// are grouped into runs of equal adjacent counts, and the run holding the winning gap
+// is kept as the best run of the read. After the last page of a 3- or 7-strobe read
+// the midpoint of that run leaves as a valley operation, four cycles after read_done_o.
 module vy_track_sense
   import vy_track_pkg::*;
 #(
@@ -21,10 +21,10 @@ module vy_track_sense
     input  logic                 s_axis_tlast_i,
     input  logic [SenseHdrW-1:0] s_axis_tuser_i,
 
-    output logic    valley_valid_o,
-    output valley_t valley_o,
-    output logic    read_done_o,
-    output logic    read_drop_o
+    output logic          valley_valid_o,
+    output valley_t       valley_o,
+    output logic          read_done_o,
+    output logic    [1:0] read_drop_o
 );
 
   `include "vy_assert.svh"
@@ -81,13 +81,21 @@ module vy_track_sense
     ReadDrain
   } read_state_e;
 
+  // Floor of the midpoint, as the 9-bit sum shifted right
+  function automatic ofs_t midpoint(input ofs_t low, input ofs_t high);
+    logic [OfsW:0] sum;
+    sum = {low[OfsW-1], low} + {high[OfsW-1], high};
+    return ofs_t'(sum >> 1);
+  endfunction
+
   // What the valley pick needs of a gap's last beat
   typedef struct packed {
     logic             gap_end;
     logic             gap_first;
     logic             read_end;
     logic [RankW-1:0] rank;
-    ofs_t             mid;
+    ofs_t             low;
+    ofs_t             high;
   } pick_ctl_t;
 
   typedef struct packed {
@@ -108,7 +116,7 @@ module vy_track_sense
   // Page and read state
   logic                                        page_live_q;
   sense_hdr_t                                  page_hdr_q;
-  ofs_t                                        page_mid_q;
+  ofs_t                                        page_low_q;
   read_state_e                                 read_state_q;
   block_t                                      read_block_q;
   ptype_t                                      read_ptype_q;
@@ -129,10 +137,19 @@ module vy_track_sense
   pick_ctl_t                                   ctl_gap_q;
 
   // Valley pick
+  logic        [    GapW-1:0]                  run_count_q;
+  logic        [   RankW-1:0]                  run_rank_q;
+  ofs_t                                        run_low_q;
   logic        [    GapW-1:0]                  best_count_q;
   logic        [   RankW-1:0]                  best_rank_q;
   ofs_t                                        best_mid_q;
-  logic                                        gap_wins;
+  logic                                        run_extend;
+  logic        [   RankW-1:0]                  run_rank;
+  ofs_t                                        run_low;
+  ofs_t                                        gap_mid;
+  ofs_t                                        extended_mid;
+  ofs_t                                        run_mid;
+  logic                                        run_wins;
   logic                                        valley_valid_q;
   valley_t                                     valley_q;
 
@@ -193,23 +210,24 @@ module vy_track_sense
   );
 
   // Beat checks
-  sense_hdr_t          hdr;
-  ofs_t                page_offset;
-  logic                first;
-  logic                last_beat;
-  logic                length_fault;
-  logic                new_read;
-  logic                first_bad;
-  logic                next_bad;
-  logic                start_live;
-  logic                start_drop;
-  logic                page_live;
-  logic                beat_fault;
-  logic                beat_ok;
-  logic                page_end;
-  logic                read_end;
-  ofs_t                mid;
-  logic       [OfsW:0] offset_sum;
+  sense_hdr_t hdr;
+  ofs_t       page_offset;
+  logic       first;
+  logic       last_beat;
+  logic       length_fault;
+  logic       new_read;
+  logic       first_bad;
+  logic       next_bad;
+  logic       start_live;
+  logic       start_drop;
+  logic       start_abandon;
+  logic       drop_abandon;
+  logic       drop_page;
+  logic       page_live;
+  logic       beat_fault;
+  logic       beat_ok;
+  logic       page_end;
+  logic       read_end;
 
   assign hdr = beat_hdr_q;
   assign page_offset = hdr.offset;
@@ -225,10 +243,12 @@ module vy_track_sense
       (page_offset <= read_offset_q);
 
   // A strobe-0 page drops an incomplete read and then stands on its own checks
+  assign start_abandon = new_read && (read_state_q == ReadActive);
+
   always_comb begin
     if (new_read) begin
       start_live = !first_bad;
-      start_drop = first_bad || (read_state_q == ReadActive);
+      start_drop = first_bad;
     end else begin
       unique case (read_state_q)
         ReadActive: begin
@@ -253,20 +273,18 @@ module vy_track_sense
   assign page_end = beat_ok && last_beat;
   assign read_end = page_end && (hdr.strobe == last_strobe(hdr.step));
 
-  // Two drops in one beat (an abandoned read and a bad new one) give a single pulse
-  assign read_drop_o = beat_valid_q && ((first && start_drop) || beat_fault);
+  // An abandoned read and a faulty first page of the next one drop two reads at once
+  assign drop_abandon = beat_valid_q && first && start_abandon;
+  assign drop_page = beat_valid_q && ((first && start_drop) || beat_fault);
+  assign read_drop_o = 2'(drop_abandon) + 2'(drop_page);
   assign read_done_o = beat_valid_q && read_end;
-
-  // Floor of the midpoint, as the 9-bit sum shifted right
-  assign offset_sum = {read_offset_q[OfsW-1], read_offset_q} + {hdr.offset[OfsW-1], hdr.offset};
-  assign mid = ofs_t'(offset_sum >> 1);
 
   // Page and read state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       page_live_q    <= 1'b0;
       page_hdr_q     <= '0;
-      page_mid_q     <= '0;
+      page_low_q     <= '0;
       read_state_q   <= ReadIdle;
       read_block_q   <= '0;
       read_ptype_q   <= '0;
@@ -283,7 +301,7 @@ module vy_track_sense
       end
 
       if (first && start_live) begin
-        page_mid_q    <= mid;
+        page_low_q    <= read_offset_q;
         read_block_q  <= hdr.block;
         read_ptype_q  <= hdr.ptype;
         read_step_q   <= hdr.step;
@@ -294,7 +312,7 @@ module vy_track_sense
       // An abandoned read is dropped, but its strobe-0 successor still starts
       if (first && new_read && beat_ok) begin
         read_state_q <= ReadActive;
-      end else if (read_drop_o) begin
+      end else if (drop_abandon || drop_page) begin
         read_state_q <= ReadDrain;
       end else if (read_end) begin
         read_state_q <= ReadIdle;
@@ -328,7 +346,8 @@ module vy_track_sense
       ctl_group_q.pick.gap_first <= (hdr.strobe == 3'd1);
       ctl_group_q.pick.read_end  <= beat_valid_q && read_end && !new_read;
       ctl_group_q.pick.rank      <= gap_rank(hdr.step, hdr.strobe - 3'd1);
-      ctl_group_q.pick.mid       <= page_mid_q;
+      ctl_group_q.pick.low       <= page_low_q;
+      ctl_group_q.pick.high      <= hdr.offset;
     end
   end
 
@@ -361,15 +380,29 @@ module vy_track_sense
     end
   end
 
-  // Valley pick
-  assign gap_wins = ctl_gap_q.gap_first || (gap_count_q < best_count_q) ||
-      ((gap_count_q == best_count_q) && (ctl_gap_q.rank < best_rank_q));
+  // Run of equal gaps
+  assign run_extend = !ctl_gap_q.gap_first && (gap_count_q == run_count_q);
+  assign run_low = run_extend ? run_low_q : ctl_gap_q.low;
+  assign run_rank = (run_extend && run_rank_q < ctl_gap_q.rank) ? run_rank_q : ctl_gap_q.rank;
+  assign gap_mid = midpoint(ctl_gap_q.low, ctl_gap_q.high);
+  assign extended_mid = midpoint(run_low_q, ctl_gap_q.high);
+  assign run_mid = run_extend ? extended_mid : gap_mid;
+
+  // Best run. Ranks are unique within a read, so an equal count and an equal rank can
+  // only mean the best run is the one being extended, and it must take the new end.
+  assign run_wins = ctl_gap_q.gap_first || (gap_count_q < best_count_q) ||
+      ((gap_count_q == best_count_q) && (run_rank <= best_rank_q));
 
   always_ff @(posedge clk_i) begin
-    if (ctl_gap_q.gap_end && gap_wins) begin
+    if (ctl_gap_q.gap_end) begin
+      run_count_q <= gap_count_q;
+      run_rank_q  <= run_rank;
+      run_low_q   <= run_low;
+    end
+    if (ctl_gap_q.gap_end && run_wins) begin
       best_count_q <= gap_count_q;
-      best_rank_q  <= ctl_gap_q.rank;
-      best_mid_q   <= ctl_gap_q.mid;
+      best_rank_q  <= run_rank;
+      best_mid_q   <= run_mid;
     end
   end
 
@@ -380,7 +413,7 @@ module vy_track_sense
     end else begin
       valley_valid_q <= ctl_gap_q.read_end;
       if (ctl_gap_q.read_end) begin
-        valley_q.valley <= gap_wins ? ctl_gap_q.mid : best_mid_q;
+        valley_q.valley <= run_wins ? run_mid : best_mid_q;
         valley_q.ptype  <= valley_ptype_q;
         valley_q.block  <= valley_block_q;
       end
@@ -394,24 +427,28 @@ module vy_track_sense
   logic [AxisW+SenseHdrW:0] port_payload;
   logic                     valley_read_end;
   logic                     read_busy;
+  logic                     rank_tie;
 
   assign port_payload = {s_axis_tlast_i, s_axis_tuser_i, s_axis_tdata_i};
   assign valley_read_end = read_done_o && (hdr.step != 2'd0);
   assign read_busy = (read_state_q == ReadActive);
+  assign rank_tie = !ctl_gap_q.gap_first && (gap_count_q == best_count_q) &&
+      (run_rank == best_rank_q);
 
   `VY_ASSERT_INIT(a_eight_groups, Groups == 8)
   `VY_ASSERT_INIT(a_page_fits, PageBits < (1 << GapW) && BeatsPerPage <= (1 << BeatW))
   `VY_ASSERT_HANDSHAKE(a_sense_in, s_axis_tvalid_i, s_axis_tready_o, port_payload)
   `VY_ASSERT(a_ready_low_in_reset, !rst_ni |-> !s_axis_tready_o, clk_i, 1'b1)
   `VY_ASSERT(a_valley_per_read, valley_valid_o == $past(valley_read_end, LatValley - 1))
-  `VY_ASSERT(a_done_or_drop, !(read_done_o && read_drop_o))
+  `VY_ASSERT(a_done_or_drop, !(read_done_o && read_drop_o != '0))
   `VY_PROVE(a_beat_pop_max, beat_pop_q <= BeatPopW'(AxisW))
   `VY_PROVE(a_gap_count_max, gap_count_q <= GapW'(PageBits))
   `VY_PROVE(a_over_page_drained, !beat_valid_q || beat_index_q != BeatOver || !page_live_q)
   `VY_PROVE(a_live_page_in_read, !beat_valid_q || first || !page_live_q || read_busy)
   `VY_PROVE(a_next_strobe, !read_busy || read_next_q <= last_strobe(read_step_q) + 3'd1)
-  `VY_PROVE(
-      a_mid_in_gap,
-      !(beat_valid_q && first && start_live && !new_read) || (mid >= read_offset_q && mid < page_offset))
+  `VY_PROVE(a_gap_ascends, !ctl_gap_q.gap_end || ctl_gap_q.low < ctl_gap_q.high)
+  `VY_PROVE(a_run_ascends, !(ctl_gap_q.gap_end && run_extend) || run_low_q < ctl_gap_q.low)
+  `VY_PROVE(a_mid_in_run, !ctl_gap_q.gap_end || (run_mid >= run_low && run_mid < ctl_gap_q.high))
+  `VY_PROVE(a_rank_tie_extends, !(ctl_gap_q.gap_end && rank_tie) || run_extend)
 
 endmodule
