@@ -208,7 +208,7 @@ read is dropped when one of these is seen:
 - a page with a strobe index other than 0 arrives while no read is in progress and no
   dropped read is being drained.
 
-A dropped read is counted once in ``CNT_DROPS`` and raises INPUT_ERR, in the cycle
+Each dropped read is counted in ``CNT_DROPS`` and raises INPUT_ERR, in the cycle
 after the beat that showed the fault. A faulty first page that also ends an incomplete
 read drops two reads in that cycle, and both are counted. The page-type count is
 checked on the first page of a read only, so a change of ``CTRL.qlc`` during a read
