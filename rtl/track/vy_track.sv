@@ -64,7 +64,7 @@ module vy_track
   logic                           valley_valid;
   valley_t                        valley;
   logic                           read_done;
-  logic                           read_drop;
+  logic                     [1:0] read_drop;
 
   // Firmware operations
   logic                           fw_valid;
