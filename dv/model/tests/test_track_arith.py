@@ -4,7 +4,8 @@ import pytest
 
 from vy_track_model.arith import (CAUSE_FAIL, CAUSE_LIMIT, CAUSE_NONE, CAUSE_TRACK, Field,
                                   gap_counts, level_step, offset_move, pick_gap,
-                                  result_update, strobe_offsets, valley, valley_update)
+                                  result_update, strobe_offsets, valley, valley_run,
+                                  valley_update)
 
 
 @pytest.mark.parametrize("offset, target, gain, move", [
@@ -60,8 +61,6 @@ def test_level_step_rounds_away_from_zero():
 
 
 def test_level_rises_of_the_worked_example():
-    # The specification lists the third rise as 100, as rounding to nearest would give.
-    # ceil(1603 / 16) is 101, and the formula is what we model.
     levels = [0]
     for _ in range(3):
         levels.append(level_step(levels[-1], 114, 4))
@@ -114,11 +113,47 @@ def test_failed_result():
     assert field.level == 0 and field.armed == 1 and cause == CAUSE_NONE
 
 
-def test_valley_example_of_the_specification():
-    offsets = (-24, -16, -8, 0, 8, 16, 24)
-    counts = (900, 410, 230, 230, 380, 700)
+STEP2 = (-24, -16, -8, 0, 8, 16, 24)
+
+
+@pytest.mark.parametrize("counts, run, measured", [
+    ((900, 410, 230, 230, 380, 700), (2, 3), 0),
+    ((900, 410, 230, 231, 380, 700), (2, 2), -4),
+    ((0, 0, 0, 0, 0, 0), (0, 5), 0),
+])
+def test_valley_examples_of_the_specification(counts, run, measured):
     assert pick_gap(counts) == 2
-    assert valley(counts, offsets) == -4
+    assert valley_run(counts) == run
+    assert valley(counts, STEP2) == measured
+
+
+@pytest.mark.parametrize("counts, winner, run, measured", [
+    # Winner inside its run, at the low end, and at the high end
+    ((9, 3, 3, 3, 8, 9), 2, (1, 3), -4),
+    ((9, 9, 3, 3, 3, 8), 2, (2, 4), 4),
+    ((9, 9, 9, 3, 3, 3), 3, (3, 5), 12),
+    ((3, 3, 3, 8, 9, 9), 2, (0, 2), -12),
+    ((9, 9, 8, 4, 4, 4), 3, (3, 5), 12),
+    ((4, 4, 4, 9, 9, 9), 2, (0, 2), -12),
+    ((7, 7, 1, 7, 7, 7), 2, (2, 2), -4),
+    # Equal counts that are not adjacent to the winner stay out of the run
+    ((2, 5, 2, 9, 2, 9), 2, (2, 2), -4),
+    ((1, 1, 9, 9, 9, 9), 1, (0, 1), -16),
+    ((9, 9, 9, 9, 0, 0), 4, (4, 5), 16),
+])
+def test_valley_run_with_the_winner_anywhere(counts, winner, run, measured):
+    assert pick_gap(counts) == winner
+    assert valley_run(counts) == run
+    assert valley(counts, STEP2) == measured
+
+
+def test_valley_run_of_three_strobes():
+    assert valley([5, 5], (-12, 0, 12)) == 0
+    assert valley([5, 6], (-12, 0, 12)) == -6
+    assert valley([6, 5], (-12, 0, 12)) == 6
+    # Uneven strobes give a run midpoint away from the gap midpoints
+    assert valley([0, 0], (-13, -4, 20)) == 3
+    assert valley([0, 0, 0, 0, 0, 0], (-31, -16, -8, 0, 8, 16, 24)) == -4
 
 
 @pytest.mark.parametrize("strobes, order", [(3, [0, 1]), (7, [2, 3, 1, 4, 0, 5])])

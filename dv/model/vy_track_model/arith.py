@@ -115,9 +115,19 @@ def pick_gap(counts):
     return min(range(len(counts)), key=lambda g: (counts[g], abs(2 * g - centre), g))
 
 
+def valley_run(counts):
+    """First and last gap of the run of adjacent gaps that share the winner's count."""
+    low = high = pick_gap(counts)
+    while low > 0 and counts[low - 1] == counts[low]:
+        low -= 1
+    while high + 1 < len(counts) and counts[high + 1] == counts[high]:
+        high += 1
+    return low, high
+
+
 def valley(counts, offsets):
-    gap = pick_gap(counts)
-    return (offsets[gap] + offsets[gap + 1]) // 2
+    low, high = valley_run(counts)
+    return (offsets[low] + offsets[high + 1]) // 2
 
 
 # Updates
