@@ -1,41 +1,9 @@
 """Cycle rules of the tracker model: lookup window, slot priorities, reads and alarms."""
 
-from test_track_check import Bench, enabled_bench, save
+from track_traces import START, Bench, checked, enabled_bench, offer_read, responses
 
-from vy_track_model import check_trace
 from vy_track_model import regs as r
-from vy_track_model.arith import (Field, make_event, make_lookup, make_result,
-                                  response_fields)
-
-STEP2 = (-24, -16, -8, 0, 8, 16, 24)
-
-# Streams come up in cycle 8 with 4 blocks and CTRL written at once
-START = 8
-
-
-def read_pages(counts):
-    """Strobe pages whose gap k differs in counts[k] bits."""
-    pages = [[0] * 72]
-    for count in counts:
-        page = list(pages[-1])
-        page[0] ^= (1 << count) - 1
-        pages.append(page)
-    return pages
-
-
-def offer_read(bench, block, ptype, counts, offsets=STEP2, at=0, step=2):
-    for strobe, (page, offset) in enumerate(zip(read_pages(counts), offsets)):
-        bench.page(block, ptype, step, strobe, offset, page, at=at)
-
-
-def responses(bench):
-    return [response_fields(rsp) for _, kind, rsp in bench.seen if kind == "rsp"]
-
-
-def checked(bench, tmp_path):
-    result = check_trace(save(tmp_path, bench.lines()), blocks=bench.model.blocks)
-    assert result.ok, result.errors[:5]
-    return result
+from vy_track_model.arith import Field, make_event, make_lookup, make_result
 
 
 def test_lookup_window_sees_entry_a_minus_4_only(tmp_path):
