@@ -6,6 +6,7 @@ from track_traces import enabled_bench, save
 from vy_track_model import check_trace
 from vy_track_model import regs as r
 from vy_track_model.arith import make_lookup, make_response, make_result
+from vy_track_model.trace import TraceError, parse_lines
 
 
 def test_generated_trace_passes(tmp_path):
@@ -137,3 +138,13 @@ def test_truncated_trace_fails(tmp_path):
     assert check_trace(save(tmp_path, lines), blocks=4).ok
     assert not check_trace(save(tmp_path, lines[:-1], "cut.trace"), blocks=4).ok
     assert not check_trace(save(tmp_path, lines[:len(lines) // 2], "half.trace"), blocks=4).ok
+
+
+def test_sample_index_is_decimal():
+    head = ["0 RST 1", "0 IN 0 0 0 0 0 0 0 0 0 0", "0 OUT 0 0 0 0 0 0 0 0 0 0 0"]
+    trace = parse_lines(head + ["10 OUT 0 0 0 0 0 1 1 0 1 0 0", "16 END"])
+    assert sorted(trace.samples) == [0, 10] and trace.end == 16
+    with pytest.raises(TraceError):
+        parse_lines(head + ["a OUT 0 0 0 0 0 1 1 0 1 0 0", "10 END"])
+    with pytest.raises(TraceError):
+        parse_lines(head + ["1f END"])

@@ -1,5 +1,6 @@
 """Cycle rules of the tracker model: lookup window, slot priorities, reads and alarms."""
 
+import pytest
 from track_traces import START, Bench, checked, enabled_bench, offer_read, responses
 
 from vy_track_model import regs as r
@@ -180,3 +181,55 @@ def test_page_without_tlast_drains_to_the_next_tlast():
     bench.run(START + 160)
     assert bench.model.counters[r.CNT_DROPS] == 1
     assert bench.model.counters[r.CNT_READS] == 1
+
+
+def test_faulty_strobe_0_page_after_an_incomplete_read_drops_two(tmp_path):
+    bench = enabled_bench()
+    bench.page(1, 0, 1, 0, -12, at=START)
+    bench.page(4, 0, 1, 0, -12)
+    bench.run(START + 2 * 72 + 10)
+
+    # The first beat of the second page is taken in START+72 and checked in the next cycle
+    assert bench.counter_steps(r.CNT_DROPS) == [(START + 73, 2)]
+    assert bench.model.counters[r.CNT_READS] == 0
+    assert bench.model.irq_status & r.IRQ_INPUT_ERR
+    checked(bench, tmp_path)
+
+
+def test_page_type_count_is_checked_on_the_first_page_only(tmp_path):
+    bench = Bench()
+    bench.write(r.CTRL, 3)
+    offer_read(bench, 1, 3, (30, 10), (-12, 0, 12), at=START, step=1)
+    bench.write(r.CTRL, 1, at=START + 100)
+    offer_read(bench, 1, 3, (30, 10), (-12, 0, 12), step=1)
+    bench.run(START + 4 * 72 + 20)
+
+    # The read ends in b and its valley operation enters in b+5, past the count
+    last_beat = START + 3 * 72 - 1
+    assert bench.cycles_of("sense")[3 * 72 - 1] == last_beat
+    assert bench.counter_steps(r.CNT_READS) == [(last_beat + 1, 1)]
+    assert bench.counter_steps(r.CNT_BAD) == [(last_beat + 5 + 4, 1)]
+    assert bench.counter_steps(r.CNT_DROPS) == [(last_beat + 2, 1)]
+    checked(bench, tmp_path)
+
+
+@pytest.mark.parametrize("writes", [((0x101, 100),), ((0, 100), (1, 110))],
+                         ids=["sweep", "disable"])
+def test_read_goes_on_when_ready_returns(tmp_path, writes):
+    bench = enabled_bench()
+    offer_read(bench, 1, 0, (30, 10), (-12, 0, 12), at=START, step=1)
+    for data, at in writes:
+        bench.write(r.CTRL, data, at=at)
+    bench.run(START + 3 * 72 + 40)
+
+    # CTRL executes in 101, so ready is low from 102 up to the sweep's last write-back
+    # in 109, or up to the execution of the enable in 111
+    low = [t for t, out, _ in bench.history if 90 <= t < 130 and not out["sense_tready"]]
+    assert low == list(range(102, 110 if len(writes) == 1 else 112))
+    assert len(bench.cycles_of("sense")) == 3 * 72
+    assert bench.model.counters[r.CNT_DROPS] == 0
+    assert bench.model.counters[r.CNT_READS] == 1
+
+    # Valley of gap 1 is (0 + 12) / 2 = 6, moved by half
+    assert Field.unpack(bench.model.table_word(1)) == Field(offset=3, conf=1)
+    checked(bench, tmp_path)

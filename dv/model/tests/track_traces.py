@@ -23,8 +23,11 @@ class Bench:
         self.writer = TraceWriter()
         self.offers = {name: deque() for name in CHANNELS}
         self.rsp_ready = lambda t: 1
+        self.b_ready = lambda t: 1
+        self.r_ready = lambda t: 1
         self.seen = []
         self.taken = []
+        self.history = []
         for _ in range(reset_samples):
             self.writer.sample(rst=0)
 
@@ -53,7 +56,8 @@ class Bench:
             t = model.t
             valid = {name: self._valid(name, t) for name in CHANNELS}
             inputs = (valid["sense"], valid["res"], valid["ev"], valid["lkreq"],
-                      self.rsp_ready(t), valid["aw"], valid["w"], 1, valid["ar"], 1)
+                      self.rsp_ready(t), valid["aw"], valid["w"], self.b_ready(t), valid["ar"],
+                      self.r_ready(t))
             out = model.outputs(valid["ev"])
             outputs = tuple(out[name] for name in
                             ("sense_tready", "res_ready", "ev_ready", "lk_req_ready",
@@ -62,6 +66,7 @@ class Bench:
             ready = dict(sense=out["sense_tready"], res=out["res_ready"], ev=out["ev_ready"],
                          lkreq=out["lk_req_ready"], aw=out["awready"], w=out["wready"],
                          ar=out["arready"])
+            self.history.append((t, out, dict(model.counters)))
             taken = {name: self.offers[name].popleft()[1]
                      for name in CHANNELS if valid[name] and ready[name]}
             events = dict(taken)
@@ -76,17 +81,26 @@ class Bench:
                 events["lkrsp"] = rsp
                 hs.lkrsp = True
                 self.seen.append((t, "rsp", rsp))
-            if out["bvalid"]:
+            if out["bvalid"] and self.b_ready(t):
                 events["b"] = model.pending_b()
                 hs.b = True
                 self.seen.append((t, "b", model.pending_b()))
-            if out["rvalid"]:
+            if out["rvalid"] and self.r_ready(t):
                 events["r"] = model.pending_r()
                 hs.r = True
                 self.seen.append((t, "r", model.pending_r()))
             self.writer.sample(1, inputs, outputs, **events)
             model.advance(hs)
         return self
+
+    def outputs_at(self, t):
+        return next(out for cycle, out, _ in self.history if cycle == t)
+
+    def counter_steps(self, address):
+        """Cycles whose events changed a counter, with the amount."""
+        values = [(t, counters[address]) for t, _, counters in self.history]
+        return [(t - 1, value - before)
+                for (_, before), (t, value) in zip(values, values[1:]) if value != before]
 
     def cycles_of(self, channel):
         return [t for t, name, _ in self.taken if name == channel]

@@ -60,6 +60,11 @@ RESET = {CTRL: 0, IRQ_ENABLE: 0, GAIN: 4, ALPHA: 2, ERR_HIGH: 64, ERR_LOW: 32,
          OFS_STEP2_HI: 0x181008, TBL_BLOCK: 0, **{address: 0 for address in TBL_W}}
 
 
+def word_address(address):
+    """Register address of an access: 12 bits, of which the two lowest are ignored."""
+    return address & 0xFFC
+
+
 def store_value(address, data):
     """Value a write keeps in a writable register."""
     value = data & WRITE_MASK[address]

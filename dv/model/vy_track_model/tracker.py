@@ -265,7 +265,7 @@ class Tracker:
         if self.write is None and self.aw is not None and self.wdata is not None:
             self._accept_write()
         if hs.ar is not None:
-            self.read = (hs.ar, t + 1)
+            self.read = (r.word_address(hs.ar), t + 1)
         if hs.b:
             self.aw = self.wdata = self.write = self.b = None
         if hs.r:
@@ -279,7 +279,8 @@ class Tracker:
             self.regs.update(self._reg_updates)
             self.cfg = r.config_of(self.regs)
         sweep = self.sweep
-        if sweep is not None and sweep.last_entry is not None and t >= sweep.last_entry + LAT_UPDATE:
+        if (sweep is not None and sweep.last_entry is not None
+                and t >= sweep.last_entry + LAT_UPDATE):
             self.sweep = None
         if self._sweep_request:
             self._sweep_request = False
@@ -384,7 +385,7 @@ class Tracker:
     # Register writes
 
     def _accept_write(self):
-        address, data = self.aw, self.wdata
+        address, data = r.word_address(self.aw), self.wdata
         firmware = address == r.ALARM_POP or (
             address == r.TBL_CMD and data & 3 in (1, 2) and self.regs[r.TBL_BLOCK] < self.blocks)
         self.write = Write(address, data, self.t, firmware)
