@@ -34,20 +34,23 @@ class DriftingTlcChannel(channel.TlcChannel):
     def best_offsets(self, voltage, bits, span=64):
         """Offsets of fewest errors over whole units, and that error count."""
         offsets = np.arange(-span, span + 1)
-        errors = np.array([self.errors(voltage, bits, o) for o in offsets])
+        refs = np.array(PAGE_REFS[self.page]) + offsets[:, None] * OFFSET_UNIT
+        above = (voltage[None, :, None] > refs[:, None, :]).sum(axis=-1)
+        errors = np.count_nonzero((above & 1) != bits, axis=1)
         return offsets[errors == errors.min()], int(errors.min())
 
     def errors_per_reference(self, voltage, bits, span=64, passes=2):
         """Fewest errors with every reference at its own offset, by coordinate search."""
         refs = np.array(PAGE_REFS[self.page])
         shifts = np.zeros(len(refs))
+        offsets = np.arange(-span, span + 1)
         for _ in range(passes):
             for j in range(len(refs)):
-                trial = []
-                for offset in range(-span, span + 1):
-                    shifts[j] = offset
-                    trial.append(self._errors_at(voltage, bits, refs + shifts * OFFSET_UNIT))
-                shifts[j] = np.argmin(trial) - span
+                others = np.delete(refs + shifts * OFFSET_UNIT, j)
+                fixed = (voltage[:, None] > others).sum(axis=-1)
+                moved = voltage[None, :] > refs[j] + offsets[:, None] * OFFSET_UNIT
+                errors = np.count_nonzero(((fixed + moved) & 1) != bits, axis=1)
+                shifts[j] = offsets[np.argmin(errors)]
         return self._errors_at(voltage, bits, refs + shifts * OFFSET_UNIT)
 
     @staticmethod
