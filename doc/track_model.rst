@@ -15,7 +15,8 @@ file                         contents
 ``sense.py``                 strobe-page reader with the read checks and the valley measurement
 ``tracker.py``               cycle model: operations, slots, sweep, lookups, register slave
 ``trace.py``                 trace reader, and a writer for traces built in tests
-``check.py``                 replay of a trace and the comparison, with its command line
+``replay.py``                replay of a trace and the comparison of every sample
+``check.py``                 command line of the trace checker
 ``drift.py``                 TLC channel with retention drift
 ``../track_quality.py``      tracking figures against the targets of the specification
 ===========================  ================================================================
@@ -42,12 +43,21 @@ a+2. The response is presented from ``max(a+4, previous acceptance + 1)``.
 The strobe-page reader checks each beat in the cycle after its acceptance. It keeps
 one of three modes (idle, reading, draining) and the header of the page in progress,
 counts the drops and complete reads, and schedules the valley operation of a soft
-read at b+5.
+read at b+5. The page-type count is checked on the first page of a read only. A
+faulty strobe-0 page that cuts an incomplete read drops two reads in one cycle, and
+both are counted. The reader only sees accepted beats, so a read that stalls while
+ready is low (disable or sweep) goes on where it stopped. The valley is the midpoint
+of the run of adjacent gaps that share the winning count, so with counts 900, 410,
+230, 230, 380, 700 at the default step-2 strobes the run is gaps 2 and 3 and the
+valley is 0.
 
 The register slave holds one write and one read. AWREADY, WREADY and ARREADY are
-high whenever the slave holds no access on that channel, from cycle 0 on. A register
+high whenever the slave holds no access on that channel, from cycle 0 on. The two
+lowest address bits are dropped before decoding, so 0x007 reads ``CTRL``. A register
 read returns the value of the cycle in which it executes, before any event of that
 cycle, so a read and a write of the same register in one cycle give the old value.
+A table read command loads ``TBL_W`` in its cycle e+4, and a read of the window sees
+the word when it executes in e+5 or later.
 
 Replaying a trace
 -----------------
@@ -83,17 +93,10 @@ as decimal and every field as hex.
 Readings of the interface
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A few rules are not spelled out in the interface, and the model takes these readings:
+Two rules are not spelled out in the interface, and the model takes these readings:
 
-- ``TBL_W`` loaded by a read command changes in cycle e+5, like any other event of
-  cycle e+4.
 - A block event with erase low and a block of ``Blocks`` or more is counted in
   ``CNT_BAD``, as for any operation.
-- A strobe-0 page that cuts an incomplete read and is itself faulty drops two reads.
-- ``TBL_CMD`` answers SLVERR only for a command of 1 or 2 with the block out of range.
-- An address that is not exactly a register's word address is unmapped.
-- The reset sweep raises SWEEP_DONE, and a sweep's default word follows ``DEF_OFS``
-  as it is in each block's update cycle, also during the reset sweep.
 - A pop whose head has a page type past the configured count is counted in
   ``CNT_BAD``.
 
@@ -106,7 +109,7 @@ states and noise samples of a page's cells, and ``voltage()`` places state s at
 keep each cell's noise sample across steps, so successive reads of a page see the
 same cells drift. Strobes use the channel's own strobe function.
 
-``best_offsets()`` sweeps one page offset from -64 to 64 and returns the offsets of
+``best_offsets()`` sweeps one page offset from -64 to 64 and returns every offset of
 fewest errors. ``errors_per_reference()`` finds the floor with every reference at its
 own offset by two rounds of coordinate search.
 
@@ -114,55 +117,81 @@ Quality run
 -----------
 
 ``track_quality.py`` follows the run of the specification on each TLC page type with
-the reset configuration. At every retention step it looks the page up at step 2,
-reads the seven strobes, measures the valley, applies the valley update, and reads
-the page once at the tracked offset. It prints the worst figures over pages and
-steps from the fourth soft read on, and one ``PASS`` or ``MISS`` line per target and
-page type::
+the reset configuration, at SNR 13 dB and 22 dB. At every retention step it looks the
+page up at step 2, reads the seven strobes, measures the valley, applies the valley
+update, and reads the page once at the tracked offset. Every cell keeps its noise
+sample over the run. The script prints the worst figures over pages and steps from
+the fourth soft read on, and one ``PASS`` or ``MISS`` line per target, page type and
+SNR::
 
-    PYTHONPATH=dv/model python3 dv/model/track_quality.py            # 8 pages, 24 steps
+    PYTHONPATH=dv/model python3 dv/model/track_quality.py --jobs 2   # 8 pages, 24 steps
     PYTHONPATH=dv/model python3 dv/model/track_quality.py --short    # 2 pages, 6 steps
+    PYTHONPATH=dv/model python3 dv/model/track_quality.py --snr 22   # one noise level
     PYTHONPATH=dv/model python3 dv/model/track_quality.py --strict   # exit 1 on a miss
 
-At SNR 22 dB many neighbouring offsets often give the same, usually zero, error
-count. The target offset is then the middle of the range of minimizing offsets, and
-the ``nearest`` column gives the distance to the closest minimizing offset for
-comparison. The soft reads to converge are those after which both figures stay within
-their targets up to the last step, so a count past the last step means they were not
-held at the end. The full run takes about 5 minutes and ``--short`` about 20 s.
+Each page type and SNR is one task with its own seed, so ``--jobs`` spreads them over
+processes without changing a figure. The error-minimizing offset of a read is the
+offset of fewest errors nearest the tracked one, and the distance is measured to it.
+The excess is the ratio over the reads whose best offset has errors, and the
+``clean misses`` column counts the reads with errors where the best offset has none.
+The excess target needs both, at most 10 % and no clean miss. The soft reads to
+converge are those after which both figures stay within their targets up to the last
+step, and ``never`` means they were not held at the end.
 
 Results
 ~~~~~~~
 
-The full run (8 pages, 24 steps, seed 1) takes about 310 s on one core and misses
-8 of its 9 targets. The figures are the worst over pages and steps from the fourth
-soft read on, and the error counts are the means over pages at step 24:
+The full run (8 pages, 24 steps, seed 1, ``--jobs 2``) takes 113 s and misses 12 of
+its 18 targets. The figures are the worst over pages and steps from the fourth soft
+read on, and the error counts are the means over pages at step 24:
 
-========  ========  =======  ======  ===========  ==========  =======  ====  =======
-page      distance  nearest  excess  excess bits  soft reads  tracked  best  per ref
-========  ========  =======  ======  ===========  ==========  =======  ====  =======
-lower     9.0       0        0 %     0            never       0.0      0.0   0.0
-middle    7.5       1        (1)     1            never       0.1      0.0   0.0
-upper     6.5       4        (1)     3            never       1.1      0.6   0.0
-========  ========  =======  ======  ===========  ==========  =======  ====  =======
+===  ========  ========  ======  ===========  ============  ==========  =======  =====  =======
+SNR  page      distance  excess  excess bits  clean misses  soft reads  tracked  best   per ref
+===  ========  ========  ======  ===========  ============  ==========  =======  =====  =======
+13   lower     5         60.0 %  18           0             never       42.4     37.6   37.6
+13   middle    7         26.1 %  43           0             never       183.2    170.8  81.9
+13   upper     5         18.9 %  55           0             never       411.0    393.5  166.1
+22   lower     0         0 %     0            0             1           0.0      0.0    0.0
+22   middle    0         0 %     0            0             1           0.0      0.0    0.0
+22   upper     5         200 %   4            8             never       2.0      1.5    0.0
+===  ========  ========  ======  ===========  ============  ==========  =======  =====  =======
 
-(1) The tracked offset had a few errors where the best offset had none, so the excess
-is unbounded as a ratio.
+Every target is met at 22 dB on the lower and middle pages, and missed on the upper
+page and at 13 dB:
 
-Note that at SNR 22 dB a read at the best offset has almost no errors, so the error
-figures are a handful of bits and the minimizing range is wide. With every gap count
-at 0, the tie rule picks gap 2, whose midpoint lies 4 units below the offset, so the
-offset falls by 2 units per soft read while the valley stays empty.
+===  ========  ========  ======  ==========
+SNR  page      distance  excess  soft reads
+===  ========  ========  ======  ==========
+13   lower     MISS      MISS    MISS
+13   middle    MISS      MISS    MISS
+13   upper     MISS      MISS    MISS
+22   lower     PASS      PASS    PASS
+22   middle    PASS      PASS    PASS
+22   upper     MISS      MISS    MISS
+===  ========  ========  ======  ==========
+
+At 13 dB the error count of one page is a noisy function of the offset, so the offset
+of fewest errors can move by a few units between reads, and the minimum over 129
+offsets tends to sit below what a read at the same offset gives on average. Both work
+against the distance and excess figures. At 22 dB the upper page's four references
+drift by different amounts, and no single offset keeps all of them clean, which is
+what the per-reference column shows.
 
 Tests
 -----
 
 ``tests/test_track_arith.py`` checks the arithmetic against the specification's
-formulas and examples. ``tests/test_track_timing.py`` drives the model through short
-scenarios and checks cycle numbers derived from the interface: the lookup window,
-slot priorities, the response FIFO, sweep, alarm queue and read drops.
-``tests/test_track_check.py`` contains a small bench that writes a trace from the
-model, one trace written entirely by hand, and traces with a fault put in (a wrong
+formulas and examples, among them the valley runs with the winning gap inside and at
+either end of its run. ``tests/track_traces.py`` holds the small bench that drives the
+model as the block and writes the trace of the run, which the other test files share.
+``tests/test_track_timing.py`` drives it through short scenarios and checks cycle
+numbers derived from the interface: the lookup window, slot priorities, the response
+FIFO, sweep, alarm queue, read drops, and reads that stall while ready is low.
+``tests/test_track_registers.py`` covers the register slave: ignored address bits,
+the AXI readies, table commands that make no operation, the table window after a read
+command, and ``DEF_OFS`` written during the reset sweep. ``tests/test_track_check.py``
+checks one trace written entirely by hand, and traces with a fault put in (a wrong
 response, a ready or a response one cycle early, a wrong register value) that must
-fail, as must empty and truncated traces. ``tests/test_track_quality.py`` checks the
-drift model and runs the short quality run.
+fail, as must empty and truncated traces and sample indices in hex.
+``tests/test_track_quality.py`` checks the drift model, the target verdicts on
+hand-made reads and the short quality run.
