@@ -253,7 +253,8 @@ module vy_track_regs
     wr_resp = RespOkay;
     if (!mapped(aw_addr_q)) begin
       wr_resp = RespDecErr;
-    end else if (aw_addr_q == RegTblCmd && !tbl_block_ok) begin
+    end else if (aw_addr_q == RegTblCmd && !tbl_block_ok &&
+                 (w_data_q[1:0] == TblCmdRead || w_data_q[1:0] == TblCmdWrite)) begin
       wr_resp = RespSlvErr;
     end
   end
