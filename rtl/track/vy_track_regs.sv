@@ -49,7 +49,7 @@ module vy_track_regs
     input logic   [AlarmLevelW-1:0] alarm_level_i,
 
     input logic read_done_i,
-    input logic read_drop_i,
+    input logic [1:0] read_drop_i,
     input logic result_taken_i,
     input logic event_taken_i,
     input logic lookup_taken_i,
@@ -120,6 +120,7 @@ module vy_track_regs
   // Counters, in address order from CNT_READS
   localparam int unsigned NumCounters = 8;
   localparam int unsigned CntIdxW = $clog2(NumCounters);
+  localparam int unsigned CntStepW = 2;
   localparam int unsigned CntReads = 0;
   localparam int unsigned CntDrops = 1;
   localparam int unsigned CntResults = 2;
@@ -489,7 +490,7 @@ module vy_track_regs
 
   always_comb begin
     irq_set               = '0;
-    irq_set[IrqInputErr]  = read_drop_i || op_bad_i;
+    irq_set[IrqInputErr]  = (read_drop_i != '0) || op_bad_i;
     irq_set[IrqAlarm]     = alarm_pushed_i;
     irq_set[IrqAlarmOvf]  = alarm_dropped_i;
     irq_set[IrqSweepDone] = sweep_done_i;
@@ -506,19 +507,20 @@ module vy_track_regs
 
   assign irq_o = |(irq_status_q & irq_enable_q);
 
-  // Event counters, saturating
-  logic [NumCounters-1:0] cnt_event;
+  // Event counters, saturating. One page can drop two reads, so each counter
+  // takes a step of up to two.
+  logic [NumCounters-1:0][CntStepW-1:0] cnt_step;
 
   always_comb begin
-    cnt_event              = '0;
-    cnt_event[CntReads]    = read_done_i;
-    cnt_event[CntDrops]    = read_drop_i;
-    cnt_event[CntResults]  = result_taken_i;
-    cnt_event[CntEvents]   = event_taken_i;
-    cnt_event[CntLookups]  = lookup_taken_i;
-    cnt_event[CntAlarms]   = alarm_raised_i;
-    cnt_event[CntAlarmOvf] = alarm_dropped_i;
-    cnt_event[CntBad]      = op_bad_i;
+    cnt_step              = '0;
+    cnt_step[CntReads]    = CntStepW'(read_done_i);
+    cnt_step[CntDrops]    = read_drop_i;
+    cnt_step[CntResults]  = CntStepW'(result_taken_i);
+    cnt_step[CntEvents]   = CntStepW'(event_taken_i);
+    cnt_step[CntLookups]  = CntStepW'(lookup_taken_i);
+    cnt_step[CntAlarms]   = CntStepW'(alarm_raised_i);
+    cnt_step[CntAlarmOvf] = CntStepW'(alarm_dropped_i);
+    cnt_step[CntBad]      = CntStepW'(op_bad_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -526,9 +528,9 @@ module vy_track_regs
       cnt_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCounters; c++) begin
-        if (cnt_event[c] && (cnt_q[c] != '1)) begin
-          cnt_q[c] <= cnt_q[c] + 1'b1;
-        end
+        logic [CounterW:0] sum;
+        sum = {1'b0, cnt_q[c]} + (CounterW + 1)'(cnt_step[c]);
+        cnt_q[c] <= sum[CounterW] ? '1 : sum[CounterW-1:0];
       end
     end
   end
@@ -556,7 +558,13 @@ module vy_track_regs
 
   // Every event is counted in its own cycle until the counter saturates
   for (genvar c = 0; c < NumCounters; c++) begin : g_cnt_check
-    `VY_ASSERT(a_cnt_step, cnt_event[c] && (cnt_q[c] != '1) |=> cnt_q[c] == $past(cnt_q[c]) + 1'b1)
+    `VY_ASSERT(a_cnt_step,
+               {1'b0, cnt_q[c]} + (CounterW + 1)'(cnt_step[c]) <= {1'b0, {CounterW{1'b1}}}
+               |=> cnt_q[c] == $past(
+                   cnt_q[c]
+               ) + CounterW'($past(
+                   cnt_step[c]
+               )))
   end
 
 endmodule
