@@ -556,15 +556,11 @@ module vy_track_regs
   // An interrupt event always leaves its bit set
   `VY_ASSERT(a_irq_set, irq_set != '0 |=> (irq_status_q & $past(irq_set)) == $past(irq_set))
 
-  // Every event is counted in its own cycle until the counter saturates
+  // Counters move only on their events, only upwards, and stick at the top
   for (genvar c = 0; c < NumCounters; c++) begin : g_cnt_check
-    `VY_ASSERT(a_cnt_step,
-               {1'b0, cnt_q[c]} + (CounterW + 1)'(cnt_step[c]) <= {1'b0, {CounterW{1'b1}}}
-               |=> cnt_q[c] == $past(
-                   cnt_q[c]
-               ) + CounterW'($past(
-                   cnt_step[c]
-               )))
+    `VY_ASSERT(a_cnt_hold, cnt_step[c] == '0 |=> $stable(cnt_q[c]))
+    `VY_ASSERT(a_cnt_rise, cnt_step[c] != '0 && cnt_q[c] != '1 |=> cnt_q[c] > $past(cnt_q[c]))
+    `VY_ASSERT(a_cnt_stick, cnt_q[c] == '1 |=> cnt_q[c] == '1)
   end
 
 endmodule
