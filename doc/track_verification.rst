@@ -164,6 +164,8 @@ case                          scenario        aim
                                               a valley entry and its write-back, with
                                               every port offered in reset and during a
                                               firmware sweep
+``reset_short``               short_resets    resets of one, two and three cycles, each
+                                              followed by traffic on every port
 ``sweep_valley``              sweep_valley    ``CTRL.sweep`` written 0 to 7 cycles after
                                               the last beat of a read, and again while
                                               the sweep runs
@@ -236,6 +238,15 @@ alarm_queue_full_read           ``ALARM_LEVEL`` reads 16
 drop_count_read                 ``CNT_DROPS`` reads non-zero
 irq_rise                        ``irq_o`` rises
 ==============================  ===================================================
+
+Known failures
+--------------
+
+``reset_short`` and ``reset_traffic`` fail on the current RTL. After a reset of one to
+three cycles from random initial state, the assertions ``a_beat_pop_max`` and
+``a_valley_per_read`` of ``vy_track_sense`` fire in cycle 0, before any beat is
+offered, and the run stops. Both cases pass the model's check when their first reset
+is four cycles long, and the interface gives no minimum reset length.
 
 Not checked
 -----------

@@ -551,7 +551,8 @@ def scenario_table_traffic(stim, case, rng):
     for round_ in range(6):
         for block in blocks:
             ptype = int(rng.integers(0, 4))
-            offsets = [int(rng.integers(-50, 50)) + o for o in DEFAULT_STEPS[2]]
+            base = int(rng.integers(-50, 50))
+            offsets = [base + o for o in DEFAULT_STEPS[2]]
             counts = [int(c) for c in rng.integers(10, 4000, 6)]
             seg.read(block, ptype, 2, offsets, pages_from_counts(rng, counts))
             seg.res(result(block, int(rng.integers(0, 4)), int(rng.integers(0, 150)),
@@ -591,7 +592,8 @@ def full_load(seg, rng, blocks, cycles_hint, ident=0, qlc=True):
     """Back-to-back traffic on every stream port."""
     for block in blocks:
         ptype = int(rng.integers(0, 4 if qlc else 3))
-        offsets = [int(rng.integers(-60, 60)) + o for o in DEFAULT_STEPS[2]]
+        base = int(rng.integers(-60, 60))
+        offsets = [base + o for o in DEFAULT_STEPS[2]]
         counts = [int(c) for c in rng.integers(10, 3000, 6)]
         seg.read(block, ptype, 2, offsets, pages_from_counts(rng, counts))
     for _ in range(cycles_hint):
@@ -680,7 +682,8 @@ def scenario_backpressure(stim, case, rng):
     seg.add("lk", "wait", "go", 0)
     blocks = [int(b) for b in rng.choice(SWEEP, size=10, replace=False)]
     for block in blocks[:4]:
-        offsets = [int(rng.integers(-40, 40)) + o for o in DEFAULT_STEPS[2]]
+        base = int(rng.integers(-40, 40))
+        offsets = [base + o for o in DEFAULT_STEPS[2]]
         seg.read(block, int(rng.integers(0, 3)), 2, offsets,
                  pages_from_counts(rng, [int(c) for c in rng.integers(10, 3000, 6)]))
     for k in range(case.get("lookups", 4000)):
@@ -966,6 +969,24 @@ def scenario_reset_traffic(stim, case, rng):
     seg.table_read(blocks[2], 3)
     seg.table_read(blocks[3], 3)
     seg.all_registers()
+    return stim
+
+
+def scenario_short_resets(stim, case, rng):
+    """Resets of one to three cycles, each followed by a read, a result, an event and lookups."""
+    for index, reset in enumerate(case.get("resets", (1, 2, 3, 1))):
+        seg = stim.segment(reset=reset)
+        seg.add("rsp", "high")
+        enable(seg)
+        seg.r("ID")
+        block = 1700 + index
+        seg.read(block, 0, 1, [-12, 0, 12], pages_from_counts(rng, [40, 600]))
+        seg.res(result(block, 1, 20))
+        seg.ev(event(block + 1))
+        seg.lk(lookup(block, 0, 1, index))
+        seg.finish_after()
+        seg.table_read(block, 3)
+        seg.r("CNT_READS")
     return stim
 
 

@@ -137,6 +137,8 @@ module vy_track_trace
         done_o = 1'b1;
       end
 
+      // Flushed every sample, so that a run stopped by an assertion keeps its trace
+      $fflush(fd);
       rst_q = rst_ni;
       in_q = in_now;
       out_q = out_now;
