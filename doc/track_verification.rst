@@ -242,11 +242,13 @@ irq_rise                        ``irq_o`` rises
 Known failures
 --------------
 
-``reset_short`` and ``reset_traffic`` fail on the current RTL. After a reset of one to
-three cycles from random initial state, the assertions ``a_beat_pop_max`` and
-``a_valley_per_read`` of ``vy_track_sense`` fire in cycle 0, before any beat is
-offered, and the run stops. Both cases pass the model's check when their first reset
-is four cycles long, and the interface gives no minimum reset length.
+``reset_short`` and ``reset_traffic`` fail on the current RTL. When the first reset
+of a run lasts one to three cycles, the assertion ``a_beat_pop_max`` or
+``a_valley_per_read`` of ``vy_track_sense`` fires in cycle 0 and the run stops, even
+with no input offered. Later short resets of the same run are fine, and both cases
+match the model when only their first reset is made four cycles long. So some state
+of the sense unit seems to be cleared by clocking through reset rather than by the
+reset itself. The interface gives no minimum reset length.
 
 Not checked
 -----------
