@@ -548,7 +548,7 @@ def scenario_table_traffic(stim, case, rng):
     seg.w("IRQ_ENABLE", 0xF)
     blocks = [1100 + k for k in range(6)]
     ident = 0
-    for round_ in range(6):
+    for _ in range(6):
         for block in blocks:
             ptype = int(rng.integers(0, 4))
             base = int(rng.integers(-50, 50))
@@ -562,7 +562,7 @@ def scenario_table_traffic(stim, case, rng):
             for step in range(3):
                 seg.lk(lookup(block, int(rng.integers(0, 4)), step, ident))
                 ident += 1
-    for round_ in range(14):
+    for _ in range(14):
         block = int(rng.choice(blocks))
         fields = [field(int(rng.integers(-128, 128)), int(rng.integers(0, 65536)), int(rng.integers(0, 4)),
                         int(rng.integers(0, 2)), int(rng.integers(0, 2))) for _ in range(4)]
@@ -588,7 +588,7 @@ def scenario_table_traffic(stim, case, rng):
     return stim
 
 
-def full_load(seg, rng, blocks, cycles_hint, ident=0, qlc=True):
+def full_load(seg, rng, blocks, items, ident=0, qlc=True):
     """Back-to-back traffic on every stream port."""
     for block in blocks:
         ptype = int(rng.integers(0, 4 if qlc else 3))
@@ -596,12 +596,12 @@ def full_load(seg, rng, blocks, cycles_hint, ident=0, qlc=True):
         offsets = [base + o for o in DEFAULT_STEPS[2]]
         counts = [int(c) for c in rng.integers(10, 3000, 6)]
         seg.read(block, ptype, 2, offsets, pages_from_counts(rng, counts))
-    for _ in range(cycles_hint):
+    for _ in range(items):
         block = int(rng.choice(blocks))
         seg.res(result(block, int(rng.integers(0, 4)), int(rng.integers(0, 300)),
                        failed=int(rng.integers(0, 40) == 0)), 0)
         seg.ev(event(int(rng.choice(blocks)), int(rng.integers(0, 4) == 0)), 0)
-    for _ in range(cycles_hint * 2):
+    for _ in range(items * 2):
         seg.lk(lookup(int(rng.choice(blocks)), int(rng.integers(0, 4)), int(rng.integers(0, 3)), ident), 0)
         ident += 1
     return ident
@@ -744,8 +744,7 @@ def scenario_sense_errors(stim, case, rng):
     traffic_gaps(seg, case)
     enable(seg)
     seg.w("IRQ_ENABLE", 0x1)
-    blk = 1400
-    offs = list(DEFAULT_STEPS[2])
+    first = 1400
 
     def good(block, step=2, ptype=0):
         n = STEP_STROBES[step]
@@ -756,89 +755,89 @@ def scenario_sense_errors(stim, case, rng):
         return pages_from_counts(rng, [int(c) for c in rng.integers(10, 2000, max(n - 1, 0))])
 
     user = sense_user
-    good(blk)
+    good(first)
     # First page of a read: step 3, block out of range, page type past the count
-    seg.page(user(blk, 0, 3, 0, -24), pages(1)[0])
+    seg.page(user(first, 0, 3, 0, -24), pages(1)[0])
     seg.page(user(SWEEP, 0, 2, 0, -24), pages(1)[0])
     seg.page(user(0xFFFF, 0, 1, 0, -24), pages(1)[0])
-    seg.page(user(blk, 3, 2, 0, -24), pages(1)[0])
-    good(blk + 1)
+    seg.page(user(first, 3, 2, 0, -24), pages(1)[0])
+    good(first + 1)
     # Strobe index skipped, block, page type or step changed, offset not ascending
-    p = pages(3)
-    seg.page(user(blk, 0, 2, 0, -24), p[0])
-    seg.page(user(blk, 0, 2, 2, -8), p[1])
-    good(blk + 2)
+    strobes = pages(3)
+    seg.page(user(first, 0, 2, 0, -24), strobes[0])
+    seg.page(user(first, 0, 2, 2, -8), strobes[1])
+    good(first + 2)
     for change in ("block", "ptype", "step", "equal", "lower"):
-        p = pages(2)
-        seg.page(user(blk, 1, 2, 0, -24), p[0])
-        b2, pt2, st2, o2 = blk, 1, 2, -16
+        strobes = pages(2)
+        seg.page(user(first, 1, 2, 0, -24), strobes[0])
+        other_block, other_ptype, other_step, other_offset = first, 1, 2, -16
         if change == "block":
-            b2 = blk + 1
+            other_block = first + 1
         elif change == "ptype":
-            pt2 = 2
+            other_ptype = 2
         elif change == "step":
-            st2 = 1
+            other_step = 1
         elif change == "equal":
-            o2 = -24
+            other_offset = -24
         else:
-            o2 = -30
-        seg.page(user(b2, pt2, st2, 1, o2), p[1])
+            other_offset = -30
+        seg.page(user(other_block, other_ptype, other_step, 1, other_offset), strobes[1])
         # Later strobes of the dropped read are drained
-        seg.page(user(blk, 1, 2, 2, -8), pages(1)[0])
-        good(blk + 3, step=1, ptype=1)
+        seg.page(user(first, 1, 2, 2, -8), pages(1)[0])
+        good(first + 3, step=1, ptype=1)
     # TLAST early, TLAST missing, header changed within a page
-    p = pages(3)
-    seg.page(user(blk, 2, 1, 0, -12), p[0], beats=40, last_at=39)
-    good(blk + 4, step=1)
-    seg.page(user(blk, 2, 1, 0, -12), p[0], beats=1, last_at=0)
-    good(blk + 4, step=1)
-    seg.page(user(blk, 2, 1, 0, -12), p[0], last_at=-1,
-             extra=[(user(blk, 2, 1, 1, 0), 0, 0x1234), (user(blk, 2, 1, 1, 0), 1, 0x5678)])
-    good(blk + 5, step=2)
-    seg.page(user(blk, 2, 1, 0, -12), p[0], last_at=-1)
-    seg.page(user(blk, 2, 1, 1, 0), p[1])
-    good(blk + 5, step=1)
-    seg.page(user(blk, 2, 2, 0, -24), p[0])
-    seg.page(user(blk, 2, 2, 1, -16), p[1], users={30: user(blk, 2, 2, 1, -15)})
-    seg.page(user(blk, 2, 2, 2, -8), p[2])
-    good(blk + 6)
-    seg.page(user(blk, 2, 2, 0, -24), p[0], users={71: user(blk + 1, 2, 2, 0, -24)})
-    good(blk + 6)
+    strobes = pages(3)
+    seg.page(user(first, 2, 1, 0, -12), strobes[0], beats=40, last_at=39)
+    good(first + 4, step=1)
+    seg.page(user(first, 2, 1, 0, -12), strobes[0], beats=1, last_at=0)
+    good(first + 4, step=1)
+    seg.page(user(first, 2, 1, 0, -12), strobes[0], last_at=-1,
+             extra=[(user(first, 2, 1, 1, 0), 0, 0x1234), (user(first, 2, 1, 1, 0), 1, 0x5678)])
+    good(first + 5, step=2)
+    seg.page(user(first, 2, 1, 0, -12), strobes[0], last_at=-1)
+    seg.page(user(first, 2, 1, 1, 0), strobes[1])
+    good(first + 5, step=1)
+    seg.page(user(first, 2, 2, 0, -24), strobes[0])
+    seg.page(user(first, 2, 2, 1, -16), strobes[1], users={30: user(first, 2, 2, 1, -15)})
+    seg.page(user(first, 2, 2, 2, -8), strobes[2])
+    good(first + 6)
+    seg.page(user(first, 2, 2, 0, -24), strobes[0], users={71: user(first + 1, 2, 2, 0, -24)})
+    good(first + 6)
     # A new strobe 0 cuts a read short, and a stray strobe arrives with no read open
-    p = pages(4)
-    seg.page(user(blk, 0, 2, 0, -24), p[0])
-    seg.page(user(blk, 0, 2, 1, -16), p[1])
-    seg.read(blk + 7, 0, 1, [-12, 0, 12], pages(3))
-    seg.page(user(blk, 0, 2, 3, 0), p[3])
-    seg.page(user(blk, 0, 1, 1, 0), p[2])
-    good(blk + 8, step=0)
-    seg.page(user(blk, 0, 2, 6, 24), p[3])
-    good(blk + 8, step=2)
+    strobes = pages(4)
+    seg.page(user(first, 0, 2, 0, -24), strobes[0])
+    seg.page(user(first, 0, 2, 1, -16), strobes[1])
+    seg.read(first + 7, 0, 1, [-12, 0, 12], pages(3))
+    seg.page(user(first, 0, 2, 3, 0), strobes[3])
+    seg.page(user(first, 0, 1, 1, 0), strobes[2])
+    good(first + 8, step=0)
+    seg.page(user(first, 0, 2, 6, 24), strobes[3])
+    good(first + 8, step=2)
     # Last page of a read with early TLAST, and a good step-0 read after a drop
-    p = pages(3)
-    seg.page(user(blk, 1, 1, 0, -12), p[0])
-    seg.page(user(blk, 1, 1, 1, 0), p[1])
-    seg.page(user(blk, 1, 1, 2, 12), p[2], beats=71, last_at=70)
-    good(blk + 9, step=0, ptype=1)
+    strobes = pages(3)
+    seg.page(user(first, 1, 1, 0, -12), strobes[0])
+    seg.page(user(first, 1, 1, 1, 0), strobes[1])
+    seg.page(user(first, 1, 1, 2, 12), strobes[2], beats=71, last_at=70)
+    good(first + 9, step=0, ptype=1)
     # A faulty first page that also cuts a read short drops two reads at once
-    p = pages(3)
-    seg.page(user(blk, 0, 2, 0, -24), p[0])
-    seg.page(user(blk, 0, 2, 1, -16), p[1])
-    seg.page(user(blk, 0, 3, 0, -24), p[2])
-    good(blk + 10)
-    seg.page(user(blk, 0, 1, 0, -12), p[0])
-    seg.page(user(SWEEP + 1, 0, 1, 0, -12), p[1])
-    good(blk + 10)
-    seg.page(user(blk, 0, 1, 0, -12), p[0])
-    seg.page(user(blk, 0, 1, 1, 0), p[1])
-    seg.page(user(blk, 3, 1, 0, -12), p[2])
-    good(blk + 10, step=1)
+    strobes = pages(3)
+    seg.page(user(first, 0, 2, 0, -24), strobes[0])
+    seg.page(user(first, 0, 2, 1, -16), strobes[1])
+    seg.page(user(first, 0, 3, 0, -24), strobes[2])
+    good(first + 10)
+    seg.page(user(first, 0, 1, 0, -12), strobes[0])
+    seg.page(user(SWEEP + 1, 0, 1, 0, -12), strobes[1])
+    good(first + 10)
+    seg.page(user(first, 0, 1, 0, -12), strobes[0])
+    seg.page(user(first, 0, 1, 1, 0), strobes[1])
+    seg.page(user(first, 3, 1, 0, -12), strobes[2])
+    good(first + 10, step=1)
     # Offsets at the ends of the byte, ascending, are fine
-    seg.read(blk + 9, 2, 1, [-128, 0, 127], pages(3))
-    seg.read(blk + 9, 2, 1, [127, -128, 0], pages(3))
-    good(blk + 10)
+    seg.read(first + 9, 2, 1, [-128, 0, 127], pages(3))
+    seg.read(first + 9, 2, 1, [127, -128, 0], pages(3))
+    good(first + 10)
     seg.finish_after()
-    for block in range(blk, blk + 11):
+    for block in range(first, first + 11):
         seg.table_read(block, 3)
     seg.all_registers()
     return stim
