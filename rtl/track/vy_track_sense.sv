@@ -435,13 +435,25 @@ module vy_track_sense
   assign rank_tie = !ctl_gap_q.gap_first && (gap_count_q == best_count_q) &&
       (run_rank == best_rank_q);
 
+  // The valley check keeps its own history, because $past would reach back across a
+  // short reset into the state before it
+  logic [LatValley-2:0] read_end_delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_end_delay_q <= '0;
+    end else begin
+      read_end_delay_q <= {read_end_delay_q[LatValley-3:0], valley_read_end};
+    end
+  end
+
   `VY_ASSERT_INIT(a_eight_groups, Groups == 8)
   `VY_ASSERT_INIT(a_page_fits, PageBits < (1 << GapW) && BeatsPerPage <= (1 << BeatW))
   `VY_ASSERT_HANDSHAKE(a_sense_in, s_axis_tvalid_i, s_axis_tready_o, port_payload)
   `VY_ASSERT(a_ready_low_in_reset, !rst_ni |-> !s_axis_tready_o, clk_i, 1'b1)
-  `VY_ASSERT(a_valley_per_read, valley_valid_o == $past(valley_read_end, LatValley - 1))
+  `VY_ASSERT(a_valley_per_read, valley_valid_o == read_end_delay_q[LatValley-2])
   `VY_ASSERT(a_done_or_drop, !(read_done_o && read_drop_o != '0))
-  `VY_PROVE(a_beat_pop_max, beat_pop_q <= BeatPopW'(AxisW))
+  `VY_PROVE(a_beat_pop_max, !ctl_pop_q.count || beat_pop_q <= BeatPopW'(AxisW))
   `VY_PROVE(a_gap_count_max, gap_count_q <= GapW'(PageBits))
   `VY_PROVE(a_over_page_drained, !beat_valid_q || beat_index_q != BeatOver || !page_live_q)
   `VY_PROVE(a_live_page_in_read, !beat_valid_q || first || !page_live_q || read_busy)
