@@ -239,16 +239,16 @@ drop_count_read                 ``CNT_DROPS`` reads non-zero
 irq_rise                        ``irq_o`` rises
 ==============================  ===================================================
 
-Known failures
---------------
+Faults found
+------------
 
-``reset_short`` and ``reset_traffic`` fail on the current RTL. When the first reset
-of a run lasts one to three cycles, the assertion ``a_beat_pop_max`` or
-``a_valley_per_read`` of ``vy_track_sense`` fires in cycle 0 and the run stops, even
-with no input offered. Later short resets of the same run are fine, and both cases
-match the model when only their first reset is made four cycles long. So some state
-of the sense unit seems to be cleared by clocking through reset rather than by the
-reset itself. The interface gives no minimum reset length.
+``reset_short`` and ``reset_traffic`` first failed: when the first reset of a run
+lasted one to three cycles, the assertions ``a_beat_pop_max`` and
+``a_valley_per_read`` of ``vy_track_sense`` fired in cycle 0. The first checked a
+popcount register that has no reset and holds a value only for a counted beat, and
+the second used ``$past`` across the reset into the random state before it. Both
+checks now look only at reset state, and both cases pass. No case fails on the
+current RTL.
 
 Not checked
 -----------

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draws one-line RTL faults into dv/mutants/mutants.csv, keeping the rows already there."""
+"""Draws one-line RTL faults into a block's mutant table, keeping the rows already there."""
 
 import argparse
 import csv
@@ -10,10 +10,17 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 MUTANTS = ROOT / "dv" / "mutants"
-TABLE = MUTANTS / "mutants.csv"
 RANDOM_SOURCE = MUTANTS / "random_source.bin"
 
-UNITS = ["regs", "ingest", "rrc", "sched", "mem", "vnp", "cnp", "synd", "common"]
+# The decoder's units are folders of rtl/, the tracker's are files of rtl/track
+BLOCKS = {
+    "decoder": (MUTANTS / "mutants.csv",
+                ["regs", "ingest", "rrc", "sched", "mem", "vnp", "cnp", "synd", "common"]),
+    "track": (MUTANTS / "track_mutants.csv",
+              ["vy_track_sense", "vy_track_pipe", "vy_track_lookup", "vy_track_alarm",
+               "vy_track_regs"]),
+}
+TABLE, UNITS = BLOCKS["decoder"]
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "kind", "test", "waiver"]
 OPERATORS = ["invert", "eq", "rel", "const", "logic", "stuck", "drop", "ternary"]
 
@@ -506,8 +513,14 @@ def kind_of(code):
     return "datapath"
 
 
+def unit_of(path):
+    return path.stem if path.parent.name == "track" else path.parent.name
+
+
 def test_for(path, code, kind):
     name = path.name
+    if path.parent.name == "track":
+        return "track:track_smoke"
     if name in ("vy_ecn.sv", "vy_sel6of16.sv"):
         return "cnp:ecn_random"
     if path.parent.name == "cnp":
@@ -529,7 +542,9 @@ def shuffled(lines, count=None):
 def eligible():
     entries = {}
     for unit in UNITS:
-        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        paths = [ROOT / "rtl" / "track" / f"{unit}.sv"] if unit.startswith("vy_track") \
+            else sorted((ROOT / "rtl" / unit).glob("*.sv"))
+        for path in paths:
             relative = path.relative_to(ROOT).as_posix()
             for number, text, code in scan_file(path):
                 sites = fault_sites(code)
@@ -542,7 +557,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", action="store_true", help="print the eligible lines and stop")
     parser.add_argument("--rows", type=int, default=ROWS, help="live rows wanted in the table")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="decoder")
     args = parser.parse_args()
+    global TABLE, UNITS
+    TABLE, UNITS = BLOCKS[args.block]
 
     entries = eligible()
     if args.list:
@@ -560,7 +578,7 @@ def main():
     units = {}
     for row in rows:
         counts[row["kind"]] += 1
-        unit = Path(row["file"]).parent.name
+        unit = unit_of(Path(row["file"]))
         units[unit] = units.get(unit, 0) + 1
     wanted = args.rows - len(rows)
     if wanted <= 0:
@@ -569,11 +587,12 @@ def main():
 
     order = shuffled(sorted(entries))
     picked = []
+    unit_cap = max(UNIT_CAP, -(-args.rows // len(UNITS)) + 1)
 
     def take(key):
         path, number, text, code, sites = entries[key]
         kind = kind_of(code)
-        unit = path.parent.name
+        unit = unit_of(path)
         picked.append(key)
         counts[kind] += 1
         units[unit] = units.get(unit, 0) + 1
@@ -585,7 +604,7 @@ def main():
         for key in order:
             path = entries[key][0]
             kind = kind_of(entries[key][3])
-            if key not in taken and key not in picked and path.parent.name == unit \
+            if key not in taken and key not in picked and unit_of(path) == unit \
                     and counts[kind] < (args.rows + 1) // 2:
                 take(key)
                 break
@@ -595,7 +614,7 @@ def main():
         if key in taken or key in picked:
             continue
         path, _, _, code, _ = entries[key]
-        if counts[kind_of(code)] >= (args.rows + 1) // 2 or units.get(path.parent.name, 0) >= UNIT_CAP:
+        if counts[kind_of(code)] >= (args.rows + 1) // 2 or units.get(unit_of(path), 0) >= unit_cap:
             continue
         take(key)
 
