@@ -21,6 +21,13 @@ BLOCKS = {
                "vy_track_regs"]),
 }
 TABLE, UNITS = BLOCKS["decoder"]
+TRACK_TESTS = {
+    "vy_track_sense": "track:mixed_tlc",
+    "vy_track_pipe": "track:mixed_tlc",
+    "vy_track_lookup": "track:full_load_lookups",
+    "vy_track_alarm": "track:alarm_overflow",
+    "vy_track_regs": "track:register_map",
+}
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "kind", "test", "waiver"]
 OPERATORS = ["invert", "eq", "rel", "const", "logic", "stuck", "drop", "ternary"]
 
@@ -520,7 +527,7 @@ def unit_of(path):
 def test_for(path, code, kind):
     name = path.name
     if path.parent.name == "track":
-        return "track:track_smoke"
+        return TRACK_TESTS[path.stem]
     if name in ("vy_ecn.sv", "vy_sel6of16.sv"):
         return "cnp:ecn_random"
     if path.parent.name == "cnp":
