@@ -7,7 +7,7 @@ PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
 .PHONY: all lint elab test test-model test-cnp test-top coverage formal soak synth gate gate-netlist gate-models \
-        gate-compare gate-smoke gate-smoke-rtl gate-smoke-rotators gate-lane-paths gate-cosim-rotate gate-rotate-reading gate-reset gate-reset-top gate-reset-cnp gate-reset-vnp pnr mutants accuracy clean
+        gate-compare gate-smoke gate-soft gate-smoke-rtl gate-smoke-rotators gate-lane-paths gate-cosim-rotate gate-rotate-reading gate-reset gate-reset-top gate-reset-cnp gate-reset-vnp pnr mutants accuracy clean
 
 all: lint elab test
 
@@ -95,7 +95,7 @@ GATE_MACROS  := syn/models/fakeram_256x64.v syn/models/fakeregfile_128x64.v
 GATE_LIBERTY := $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(ASAP7_LIB)/asap7sc7p5t_$(group)_RVT_TT_nldm_*.lib*))
 GATE_BUILD_TIMEOUT ?= 10800
 
-gate: gate-reset gate-smoke
+gate: gate-reset gate-smoke gate-soft
 
 gate-netlist:
 	mkdir -p $(GATE_DIR)
@@ -120,6 +120,17 @@ gate-smoke: gate-models
 	$(PYTHON) dv/tb/run_top.py --build $(GATE_DIR) --jobs $(JOBS) --netlist $(GATE_MODELS) \
 	  --cell-models $(GATE_MODELS)/asap7_cells.v --build-timeout $(GATE_BUILD_TIMEOUT) smoke | tee $(GATE_DIR)/smoke.log
 	grep -Eq '^PASS smoke: .* packets=([0-9]+)/\1 .* latency=[1-9][0-9]* checked 0 off' $(GATE_DIR)/smoke.log
+
+# A step-2 read on the default profile and soft steps on the worn profile, on the same
+# netlist, because the smoke case never runs the soft paths of vy_ingest or the worn
+# schedule. Both cases share one build with the smoke case.
+GATE_SOFT_CASES := gate/gate_soft_default gate/gate_soft_worn
+
+gate-soft: gate-models
+	$(PYTHON) dv/tb/run_top.py --build $(GATE_DIR) --jobs $(JOBS) --netlist $(GATE_MODELS) \
+	  --cell-models $(GATE_MODELS)/asap7_cells.v --build-timeout $(GATE_BUILD_TIMEOUT) $(GATE_SOFT_CASES) \
+	  | tee $(GATE_DIR)/soft.log
+	test $$(grep -Ec '^PASS gate/.* packets=([0-9]+)/\1 .* latency=[1-9][0-9]* checked 0 off' $(GATE_DIR)/soft.log) -eq 2
 
 # The smoke case with parts of the design back in RTL, to tell a netlist fault from a
 # fault of the flow. GATE_RTL_LANES=1 compiles the RTL lanes with the top netlist in

@@ -120,15 +120,16 @@ come from one `.ci/run` on the RTL of this release.
 | `.ci/run` from a clean clone with an empty HOME | about half an hour | 28.4 minutes (1,701 s) for lint, elab, test on coverage builds, coverage, formal, the 30 mutants and the 7 probes | `.ci/run` |
 | lint, elab and test alone | about ten minutes | not measured alone. The three test suites took 8.1 minutes in the `.ci/run` above, on coverage builds, above the target | `make lint elab test` |
 | size of the RTL | 7,000 to 9,500 lines, a guide only | 8,171 lines of SystemVerilog in `rtl/` (`wc -l rtl/*/*.sv rtl/*/*.svh`) | none |
-| cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 (RTL before the `vy_rotate` fix) | `make synth` |
-| cells of the whole design | 0.7 to 1 million | 1,560,124 cells, 308,560 um2 of cells and macros, above the target (RTL before the `vy_rotate` fix, whose rotators lost half their lanes in that netlist) | `make synth` |
-| macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` (RTL before the `vy_rotate` fix) | `make synth` |
-| setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | +197.3 ps (TNS 0), hold +54.7 ps; worst path `rd_rsp_i` to the live-job count of `vy_regs` (RTL before the `vy_rotate` fix) | `make synth` |
-| synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass (RTL before the `vy_rotate` fix) | `make gate-reset-top` |
-| the same with X on every data input while its valid is low | pass | pass (RTL before the `vy_rotate` fix) | `make gate-reset-top` |
-| each lane netlist alone leaves reset from X with its macro enables, buffer addresses and valids known | pass | pass for `vy_cnp_lane` and `vy_vnp_lane` (the lanes have no `vy_rotate`) | `make gate-reset-cnp`, `make gate-reset-vnp` |
-| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | not passed. On the netlist of the RTL before the `vy_rotate` fix it built in 583 s at 4.07 GB and ran in 158 s, and none of the 4 packets matched, because synthesis read the rotator lane indices as negative. The fixed RTL has not been synthesized again | `make gate-smoke` |
-| `vy_rotate` as synthesis reads it, against the RTL | equal | equal for 2,000 random cycles in both directions (they differed in 1,996 of 2,000 before the fix) | `make gate-rotate-reading` |
+| cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
+| cells of the whole design | 0.7 to 1 million | 1,570,664 cells, 311,560 um2 of cells and macros, above the target | `make synth` |
+| macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
+| setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | +197.3 ps (TNS 0), hold +54.8 ps; worst path `rd_rsp_i` to the live-job count of `vy_regs` | `make synth` |
+| synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass | `make gate-reset-top` |
+| the same with X on every data input while its valid is low | pass | pass | `make gate-reset-top` |
+| each lane netlist alone leaves reset from X with its macro enables, buffer addresses and valids known | pass | pass for `vy_cnp_lane` and `vy_vnp_lane` | `make gate-reset-cnp`, `make gate-reset-vnp` |
+| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (built in 1,273 s beside other runs, simulated in 430 s) | `make gate-smoke` |
+| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation | `make gate-soft` |
+| `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized | `make gate-smoke` |
 | `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 18,482 cells and 4 macros on 7,116 um2, 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
 | `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 8,243 cells and 5 macros on 4,602 um2, 0 unrouted nets, 0 router DRC violations, setup +952.1 ps (WC) and +1,177.3 ps (BC), hold +21.1 ps (WC) and +5.1 ps (BC), 35 minutes, 3.1 GiB | `make pnr PNR_UNITS=vy_regs` |
 | `vy_sel6of16` (the lane selector of `vy_ingest`, `W` = 6) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 6,245 cells on 1,702 um2, 0 unrouted nets, 0 router DRC violations, setup +1,332.4 ps (WC) and +1,600.9 ps (BC), hold +39.8 ps (WC) and +51.1 ps (BC), 29 minutes, 7.1 GiB | `make pnr PNR_UNITS=vy_sel6of16` |
