@@ -7,7 +7,7 @@ PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
 .PHONY: all lint elab test test-model test-cnp test-top coverage formal soak synth gate gate-netlist gate-models \
-        gate-compare gate-smoke gate-soft gate-smoke-rtl gate-smoke-rotators gate-lane-paths gate-cosim-rotate gate-rotate-reading gate-reset gate-reset-top gate-reset-cnp gate-reset-vnp pnr mutants accuracy clean
+        gate-compare gate-smoke gate-soft gate-smoke-rtl gate-smoke-rotators gate-lane-paths gate-cosim-rotate gate-rotate-reading gate-reset gate-reset-top gate-reset-cnp gate-reset-vnp pnr mutants accuracy track-quality clean
 
 all: lint elab test
 
@@ -251,6 +251,12 @@ ACCURACY_CORES ?= 4
 accuracy:
 	mkdir -p $(BUILD)/accuracy
 	$(PYTHON) dv/model/accuracy.py --cores $(ACCURACY_CORES) --out $(BUILD)/accuracy/accuracy.json
+
+# Tracking quality of the tracker on the drifting channel, at both noise levels of the
+# Tracker specification; TRACK_QUALITY_FLAGS takes e.g. --strict
+TRACK_QUALITY_FLAGS ?=
+track-quality:
+	$(PYTHON) dv/model/track_quality.py --jobs $(JOBS) $(TRACK_QUALITY_FLAGS)
 
 # Every mutant is built on its own copy of the tree, a few builds at once within the
 # free memory; MUTANT_FLAGS takes e.g. --only m02 m08 or --build-prefix CMD

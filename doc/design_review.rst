@@ -119,3 +119,41 @@ reviewed with the same method. Rows 17 to 20 changed the block.
      patterns, so every decode on the netlist
      failed while the RTL passed.
 ===  ============================================  ========  ============================================  ==============================
+
+Tracker review
+--------------
+
+The plan of the read-reference tracker ``vy_track`` was reviewed the same way before
+its RTL was written. The cases named here are in ``dv/tests/cases/track`` and are
+described in the Tracker verification document.
+
+===  ============================================  ========  ============================================  ==============================
+#    failing case                                  severity  fix                                           test or run
+===  ============================================  ========  ============================================  ==============================
+T1   A step-2 read decodes, and the record needs   high      The valley comes from the strobe pages        valley_known_gaps,
+     seven per-strobe error counts, but the                  alone: the cells between adjacent strobes     valley_known_gaps_gain5,
+     decoder outputs only the payload and one                are the popcount of their XOR, and the        valley_ties; make
+     corrected count, so the offset never moves.             emptiest gap is the valley. The decode        track-quality
+                                                             result gives the error level.
+T2   Records every cycle and lookups every cycle   high      Lookups read their own copy of the lookup     full_load_lookups,
+     share one read port by round robin, so                  fields, update sources take fixed slots, and  lookup_window,
+     neither throughput nor what a lookup sees               the lookup-sees rule is stated in port        erase_adjacent
+     can be predicted.                                       cycles.
+T3   Lookup latency 8, one lookup a cycle and      high      A response FIFO of 8 entries (L + 4), with    rsp_backpressure; formal
+     response ready low: a two-entry skid buffer             request ready from a credit count.            proof ``track_lookup``
+     fills and lookups are lost.
+T4   States that drift more at higher levels       medium    The target is the offset that minimizes the   make track-quality
+     drive one offset per page to the mean of its            page's bit errors, swept in the model, with
+     valleys, so "within a distance of the true              the tolerance and the excess errors stated
+     valley" has no target.                                  in the Tracker specification.
+T5   An integer error level with ALPHA = 4 stops   medium    The level keeps 4 fraction bits with steps    err_thresholds,
+     at 99 under steady counts of 114 against a              rounded away from zero, and the alarm         alarm_overflow
+     threshold of 100, and a re-armed alarm with             re-arms only below ERR_LOW.
+     the old level left high fires again and
+     again.
+T6   Every gap of a wide, empty valley ties, the   medium    The winning gap widens to the run of          valley_ties; make
+     tie rule picks gap 2 whose midpoint is 4                adjacent gaps that share its count, and the   track-quality at 22 dB
+     units below the centre, and the offset                  valley is the midpoint of that run.
+     creeps down by 2 units a read. Found by the
+     model's first quality run.
+===  ============================================  ========  ============================================  ==============================
