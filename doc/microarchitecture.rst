@@ -116,15 +116,60 @@ matrix and the rank-and-select.
 Syndrome and output
 -------------------
 
-``vy_synd`` keeps two decision copies, two syndrome accumulator sets and two
-corrected counts, indexed by ``dpar``. The parity runs on across decodes: the next
-decode starts on the parity of the squashed iteration, so it never writes the copy
-that holds the previous result. At a last-touch write, the 16 new decisions are
-multiplied by the coefficient of every row in ``ret_rows``, rotated by the difference of
-shifts and XORed into that row's checks. The channel hard decisions are captured
-from the first-touch reads of iteration 1. At the end decision the copy of the final
-iteration moves to the output buffer, which streams 2K payload beats and then the
-status beat.
+``vy_synd`` keeps two syndrome accumulator sets and two corrected counts, indexed by
+``dpar``, and three decision buffers. The parity runs on across decodes: the next
+decode starts on the parity of the squashed iteration. At a last-touch write, the 16
+new decisions are multiplied by the coefficient of every row in ``ret_rows``, rotated
+by the difference of shifts and XORed into that row's checks. The same decisions go
+to the decision buffer of their parity and are compared with the channel hard
+decisions for the corrected count. The channel hard decisions are captured from the
+first-touch reads of iteration 1.
+
+Decisions are stored a whole column per word (64 symbols, 256 bits) in two
+``vy_ram_1r1w`` RAMs of ``vy_synd_dec``. With the ASAP7 macros each of them is four
+128 x 64 register files.
+
+================  =====  ============================================  ================================
+RAM               words  contents                                      read
+================  =====  ============================================  ================================
+``u_ch_ram``      36     channel hard decisions, column c at word c    stage 1 of every last-touch
+                                                                       write, for the corrected count
+``u_buf_ram``     102    three buffers of the 34 payload columns,      the output packet, once for
+                         buffer b and column c at word ``34b + c``     every two payload beats
+================  =====  ============================================  ================================
+
+The RAMs have no write mask, but a column never needs one. The four groups of a slot
+arrive in consecutive cycles, and their windows cover the column exactly once. A
+stage register collects groups 0 to 2, and the write of group 3 takes the stage with
+its own window merged in, so every symbol of the word comes from the column being
+written. A squash drops the group-3 write and whatever the stage holds is overwritten
+by the next column.
+
+Three pointers name the buffers. ``par_buf_q[p]`` is written by the iterations of
+parity p and ``out_buf_q`` is read by the output packet. After reset they hold 0, 1
+and 2, and they always name three different buffers.
+
+At an emitting end decision of parity p, ``par_buf_q[p]`` and ``out_buf_q`` swap. The
+buffer of the final iteration becomes the output buffer without a copy, and the old
+output buffer, whose packet has gone out (``obuf_free``), takes parity p. The
+speculative iteration was writing the other parity's buffer, so the next decode
+starts writing there and reaches the new parity p buffer in its iteration 2. For
+example, with pointers (0, 1, 2) and a success at an iteration of parity 1, the
+output reads buffer 1 and the next decode writes buffers 0 and 2.
+
+A payload beat is half a column, so ``vy_synd_out`` reads a column and uses the read
+data for two beats, since the data holds until the next read. The first read goes
+out with the end decision at Y, through ``par_buf_q[dpar]`` because the swap only
+takes effect at Y + 1, and the first beat is in the output register at Y + 2. The
+next column is read in the cycle that loads the second beat of the current one, so
+a beat can be loaded in every cycle while the port is ready.
+
+A read of the address written in the same cycle would return the old word, and
+neither RAM allows that. The channel column is written with group 3 of the
+first-touch read and read at the column's last touch, at least 18 cycles later. The
+last column of iteration I is written at ``R_last + 7`` and the output reads it at
+``Y >= R_last + 12``. Writes only go to the buffers of ``par_buf_q``, so they never
+meet an output read.
 
 Input
 -----

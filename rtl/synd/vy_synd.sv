@@ -1,7 +1,7 @@
-// Syndrome and output unit. It keeps the decisions, syndrome accumulators and
-// corrected counts of both decision parities, reports whether an iteration's
-// syndrome is zero 11 cycles after its last retire event, and streams the final
-// decisions and the status word of every job on m_axis.
+// Syndrome and output unit. It keeps the syndrome accumulators and corrected
+// counts of both decision parities and three decision buffers, reports whether an
+// iteration's syndrome is zero 11 cycles after its last retire event, and streams
+// the final decisions and the status word of every job on m_axis.
 module vy_synd
   import vy_pkg::*;
 (
@@ -48,8 +48,13 @@ module vy_synd
   localparam int unsigned MinRows = 2;
   localparam int unsigned PayloadCols = NumCols - MinRows;
 
-  gf_t  [PayloadCols-1:0][Z-1:0] copy;
-  logic [     CountW-1:0]        corrected;
+  logic              end_emit;
+  logic              buf_re;
+  logic [  ColW-1:0] buf_col;
+  gf_t  [     Z-1:0] buf_word;
+  logic [CountW-1:0] corrected;
+
+  assign end_emit = dec_end_valid_i && dec_end_i.emit;
 
   vy_synd_acc u_acc (
     .clk_i      (clk_i),
@@ -77,8 +82,11 @@ module vy_synd
     .upd_valid_i(upd_valid_i),
     .upd_edge_i (upd_edge_i),
     .upd_dec_i  (upd_dec_i),
-    .sel_i      (dec_end_i.dpar),
-    .copy_o     (copy),
+    .end_emit_i (end_emit),
+    .end_dpar_i (dec_end_i.dpar),
+    .buf_re_i   (buf_re),
+    .buf_col_i  (buf_col),
+    .buf_word_o (buf_word),
     .corrected_o(corrected)
   );
 
@@ -89,9 +97,11 @@ module vy_synd
     .rst_ni         (rst_ni),
     .dec_end_valid_i(dec_end_valid_i),
     .dec_end_i      (dec_end_i),
-    .copy_i         (copy),
     .corrected_i    (corrected),
     .obuf_free_o    (obuf_free_o),
+    .buf_re_o       (buf_re),
+    .buf_col_o      (buf_col),
+    .buf_word_i     (buf_word),
     .so_valid_i     (so_valid_i),
     .so_i           (so_i),
     .so_ready_o     (so_ready_o),

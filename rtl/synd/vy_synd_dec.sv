@@ -1,8 +1,9 @@
-// Channel hard decisions, the two decision copies and the corrected counts. The
-// channel decisions are captured from the first-touch reads of iteration 1. Every
-// last-touch write stores its payload decisions in the copy of its parity and
-// counts the symbols that differ from the channel, and the count of an iteration
-// is kept once its last write is in.
+// Channel hard decisions, the decision buffers and the corrected counts. A column
+// arrives as four windows in consecutive cycles (groups 0 to 3), so we gather it in
+// a stage register and write the whole column to RAM with its last group. The
+// channel decisions come from the first-touch reads of iteration 1. Three decision
+// buffers rotate: one for each decision parity and one that the output packet reads,
+// and an emitting end decision hands the buffer of its parity to the output.
 module vy_synd_dec
   import vy_pkg::*;
 #(
@@ -21,23 +22,36 @@ module vy_synd_dec
   input edge_t             upd_edge_i,
   input gf_t   [Lanes-1:0] upd_dec_i,
 
-  input  logic                          sel_i,
-  output gf_t  [PayloadCols-1:0][Z-1:0] copy_o,
-  output logic [     CountW-1:0]        corrected_o
+  input  logic              end_emit_i,
+  input  logic              end_dpar_i,
+  input  logic              buf_re_i,
+  input  logic [  ColW-1:0] buf_col_i,
+  output gf_t  [     Z-1:0] buf_word_o,
+  output logic [CountW-1:0] corrected_o
 );
 
   `include "vy_assert.svh"
 
   localparam int unsigned NumPar = 2;
+  localparam int unsigned NumBufs = NumPar + 1;
+  localparam int unsigned BufW = $clog2(NumBufs);
+  localparam int unsigned BufWords = NumBufs * PayloadCols;
+  localparam int unsigned BufAw = $clog2(BufWords);
   localparam int unsigned LaneCntW = $clog2(Lanes + 1);
+  localparam int unsigned LastGrp = Groups - 1;
 
   typedef gf_t [Z-1:0] column_t;
+
+  function automatic logic [BufAw-1:0] buf_addr(logic [BufW-1:0] index, logic [ColW-1:0] col);
+    return BufAw'(index) * BufAw'(PayloadCols) + BufAw'(col);
+  endfunction
 
   // Channel capture
   logic             ch_take;
   logic             c1_valid_q;
   logic [ ColW-1:0] c1_col_q;
   logic [ IdxW-1:0] c1_win_q;
+  logic [ GrpW-1:0] c1_grp_q;
   gf_t  [Lanes-1:0] c1_sym_q;
 
   assign ch_take = rd_valid_i && rd_edge_i.iter_first && rd_edge_i.first_touch && !squash_i;
@@ -54,7 +68,8 @@ module vy_synd_dec
     if (ch_take) begin
       c1_col_q <= rd_edge_i.col;
       c1_win_q <= rd_edge_i.win;
-      for (int k = 0; k < Lanes; k++) begin
+      c1_grp_q <= rd_edge_i.grp;
+      for (int unsigned k = 0; k < Lanes; k++) begin
         c1_sym_q[k] <= rd_ch_i[k].sym[0];
       end
     end
@@ -72,6 +87,7 @@ module vy_synd_dec
 
   logic             c2_valid_q;
   logic [ ColW-1:0] c2_col_q;
+  logic [ GrpW-1:0] c2_grp_q;
   gf_t  [Lanes-1:0] c2_residue_q;
   logic [    Z-1:0] c2_mask_q;
 
@@ -88,34 +104,30 @@ module vy_synd_dec
   always_ff @(posedge clk_i) begin
     if (c1_valid_q) begin
       c2_col_q     <= c1_col_q;
+      c2_grp_q     <= c1_grp_q;
       c2_residue_q <= ch_residue;
       c2_mask_q    <= ch_mask;
     end
   end
 
-  // One register per column, so no tool sees a memory with many write ports
-  column_t [NumCols-1:0] ch_q;
-  logic    [NumCols-1:0] ch_write;
+  // Channel column gather and RAM
+  column_t ch_stage_q;
+  column_t ch_wdata;
+  logic    ch_we;
 
   always_comb begin
-    for (int c = 0; c < NumCols; c++) begin
-      ch_write[c] = c2_valid_q && c2_col_q == ColW'(c);
+    for (int unsigned i = 0; i < Z; i++) begin
+      ch_wdata[i] = c2_mask_q[i] ? c2_residue_q[i%Lanes] : ch_stage_q[i];
     end
   end
 
-  for (genvar c = 0; c < NumCols; c++) begin : g_ch_col
-    column_t column_q;
-
-    always_ff @(posedge clk_i) begin
-      for (int i = 0; i < Z; i++) begin
-        if (ch_write[c] && c2_mask_q[i]) begin
-          column_q[i] <= c2_residue_q[i%Lanes];
-        end
-      end
+  always_ff @(posedge clk_i) begin
+    if (c2_valid_q) begin
+      ch_stage_q <= ch_wdata;
     end
-
-    assign ch_q[c] = column_q;
   end
+
+  assign ch_we = c2_valid_q && c2_grp_q == GrpW'(LastGrp);
 
   // Last-touch decisions
   logic             dec_take;
@@ -124,6 +136,7 @@ module vy_synd_dec
   logic             s1_dpar_q;
   logic [ ColW-1:0] s1_col_q;
   logic [ IdxW-1:0] s1_win_q;
+  logic [ GrpW-1:0] s1_grp_q;
   gf_t  [Lanes-1:0] s1_dec_q;
 
   assign dec_take = upd_valid_i && upd_edge_i.last_touch && !squash_i;
@@ -143,11 +156,27 @@ module vy_synd_dec
       s1_dpar_q <= upd_edge_i.dpar;
       s1_col_q  <= upd_edge_i.col;
       s1_win_q  <= upd_edge_i.win;
+      s1_grp_q  <= upd_edge_i.grp;
       s1_dec_q  <= upd_dec_i;
     end
   end
 
-  // Decisions placed on the column, channel column read
+  // The channel column is read here and arrives with the decisions in stage 2
+  column_t ch_column;
+
+  vy_ram_1r1w #(
+    .Words(NumCols),
+    .Width($bits(column_t))
+  ) u_ch_ram (
+    .clk_i  (clk_i),
+    .we_i   (ch_we),
+    .waddr_i(c2_col_q),
+    .wdata_i(ch_wdata),
+    .re_i   (s1_valid_q),
+    .raddr_i(s1_col_q),
+    .rdata_o(ch_column)
+  );
+
   gf_t  [Lanes-1:0] dec_residue;
   logic [    Z-1:0] dec_mask;
 
@@ -158,24 +187,13 @@ module vy_synd_dec
     .mask_o   (dec_mask)
   );
 
-  column_t ch_column;
-
-  always_comb begin
-    ch_column = '0;
-    for (int c = 0; c < NumCols; c++) begin
-      if (s1_col_q == ColW'(c)) begin
-        ch_column = ch_q[c];
-      end
-    end
-  end
-
-  logic                s2_valid_q;
-  logic                s2_last_q;
-  logic                s2_dpar_q;
-  logic    [ ColW-1:0] s2_col_q;
-  gf_t     [Lanes-1:0] s2_residue_q;
-  logic    [    Z-1:0] s2_mask_q;
-  column_t             s2_ch_q;
+  logic             s2_valid_q;
+  logic             s2_last_q;
+  logic             s2_dpar_q;
+  logic [ ColW-1:0] s2_col_q;
+  logic [ GrpW-1:0] s2_grp_q;
+  gf_t  [Lanes-1:0] s2_residue_q;
+  logic [    Z-1:0] s2_mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,51 +212,79 @@ module vy_synd_dec
     if (s1_valid_q) begin
       s2_dpar_q    <= s1_dpar_q;
       s2_col_q     <= s1_col_q;
+      s2_grp_q     <= s1_grp_q;
       s2_residue_q <= dec_residue;
       s2_mask_q    <= dec_mask;
-      s2_ch_q      <= ch_column;
     end
   end
 
-  // Decision copies hold the payload columns only
-  column_t [NumPar-1:0][PayloadCols-1:0] dec_q;
-  logic    [NumPar-1:0][PayloadCols-1:0] col_write;
+  // Buffer rotation
+  logic [NumPar-1:0][BufW-1:0] par_buf_q;
+  logic [  BufW-1:0]           out_buf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned p = 0; p < NumPar; p++) begin
+        par_buf_q[p] <= BufW'(p);
+      end
+      out_buf_q <= BufW'(NumPar);
+    end else if (end_emit_i) begin
+      par_buf_q[end_dpar_i] <= out_buf_q;
+      out_buf_q             <= par_buf_q[end_dpar_i];
+    end
+  end
+
+  // Decision column gather and buffer write. The parity columns are not kept.
+  column_t             dec_stage_q;
+  column_t             dec_wdata;
+  logic                dec_we;
+  logic    [BufAw-1:0] dec_waddr;
 
   always_comb begin
-    for (int p = 0; p < NumPar; p++) begin
-      for (int c = 0; c < PayloadCols; c++) begin
-        col_write[p][c] = s2_valid_q && !squash_i && s2_dpar_q == 1'(p) && s2_col_q == ColW'(c);
-      end
+    for (int unsigned i = 0; i < Z; i++) begin
+      dec_wdata[i] = s2_mask_q[i] ? s2_residue_q[i%Lanes] : dec_stage_q[i];
     end
   end
 
-  for (genvar p = 0; p < NumPar; p++) begin : g_copy
-    for (genvar c = 0; c < PayloadCols; c++) begin : g_col
-      column_t column_q;
-
-      always_ff @(posedge clk_i) begin
-        for (int i = 0; i < Z; i++) begin
-          if (col_write[p][c] && s2_mask_q[i]) begin
-            column_q[i] <= s2_residue_q[i%Lanes];
-          end
-        end
-      end
-
-      assign dec_q[p][c] = column_q;
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      dec_stage_q <= dec_wdata;
     end
   end
 
-  assign copy_o = sel_i ? dec_q[1] : dec_q[0];
+  assign dec_we = s2_valid_q && !squash_i && s2_grp_q == GrpW'(LastGrp) &&
+      32'(s2_col_q) < PayloadCols;
+  assign dec_waddr = buf_addr(par_buf_q[s2_dpar_q], s2_col_q);
+
+  // The first read of a packet comes with its end decision, before the rotation
+  logic [ BufW-1:0] read_buf;
+  logic [BufAw-1:0] buf_raddr;
+
+  assign read_buf  = end_emit_i ? par_buf_q[end_dpar_i] : out_buf_q;
+  assign buf_raddr = buf_addr(read_buf, buf_col_i);
+
+  vy_ram_1r1w #(
+    .Words(BufWords),
+    .Width($bits(column_t))
+  ) u_buf_ram (
+    .clk_i  (clk_i),
+    .we_i   (dec_we),
+    .waddr_i(dec_waddr),
+    .wdata_i(dec_wdata),
+    .re_i   (buf_re_i),
+    .raddr_i(buf_raddr),
+    .rdata_o(buf_word_o)
+  );
 
   // Symbols that differ from the channel. Each residue is inside the
   // window in exactly one of the four blocks, so the blocks fold into 16 lanes.
   logic [Lanes-1:0] differ;
 
   always_comb begin
-    for (int j = 0; j < Lanes; j++) begin
+    for (int unsigned j = 0; j < Lanes; j++) begin
       differ[j] = 1'b0;
-      for (int b = 0; b < Groups; b++) begin
-        differ[j] |= s2_mask_q[b*Lanes+j] && s2_residue_q[j] != s2_ch_q[b*Lanes+j];
+      for (int unsigned b = 0; b < Groups; b++) begin
+        differ[j] |= s2_mask_q[b*Lanes+j] && s2_residue_q[j] != ch_column[b*Lanes+j];
       end
     end
   end
@@ -273,7 +319,7 @@ module vy_synd_dec
 
   always_comb begin
     differ_count = '0;
-    for (int j = 0; j < Lanes; j++) begin
+    for (int unsigned j = 0; j < Lanes; j++) begin
       differ_count += LaneCntW'(s3_differ_q[j]);
     end
   end
@@ -292,7 +338,7 @@ module vy_synd_dec
     end else begin
       s4_last_q <= s3_last_q && !squash_i;
       s4_dpar_q <= s3_dpar_q;
-      for (int p = 0; p < NumPar; p++) begin
+      for (int unsigned p = 0; p < NumPar; p++) begin
         if (squash_i || (s4_last_q && s4_dpar_q == 1'(p))) begin
           count_q[p] <= '0;
         end else if (s3_valid_q && s3_dpar_q == 1'(p)) begin
@@ -305,12 +351,50 @@ module vy_synd_dec
     end
   end
 
-  assign corrected_o = result_q[sel_i];
+  assign corrected_o = result_q[end_dpar_i];
 
   // Edge fields and list entries not needed here
   logic unused_inputs;
   assign unused_inputs = ^{rd_edge_i, rd_ch_i, upd_edge_i};
 
+  // A column's four groups come in consecutive cycles, in group order
+  logic         c3_valid_q;
+  logic [Z-1:0] ch_cover_q;
+  logic [Z-1:0] dec_cover_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c3_valid_q <= 1'b0;
+    end else begin
+      c3_valid_q <= c2_valid_q && !squash_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c2_valid_q) begin
+      ch_cover_q <= (c2_grp_q == '0) ? c2_mask_q : ch_cover_q | c2_mask_q;
+    end
+    if (s2_valid_q) begin
+      dec_cover_q <= (s2_grp_q == '0) ? s2_mask_q : dec_cover_q | s2_mask_q;
+    end
+  end
+
+  `VY_ASSERT(a_ch_group_order, c2_valid_q && c2_grp_q != '0 |-> c3_valid_q && $past(c2_col_q)
+                               == c2_col_q && $past(c2_grp_q) + 1'b1 == c2_grp_q)
+  `VY_ASSERT(a_dec_group_order, s2_valid_q && s2_grp_q != '0 |-> s3_valid_q && $past(s2_col_q)
+                                == s2_col_q && $past(s2_grp_q) + 1'b1 == s2_grp_q && $past
+                                (s2_dpar_q) == s2_dpar_q)
+  `VY_ASSERT(a_ch_column_whole, ch_we |-> (ch_cover_q | c2_mask_q) == '1)
+  `VY_ASSERT(a_dec_column_whole, dec_we |-> (dec_cover_q | s2_mask_q) == '1)
+
+  // The three buffers stay distinct, and none is written while it changes hands
+  `VY_PROVE(
+      a_bufs_distinct,
+      par_buf_q[0] != par_buf_q[1] && par_buf_q[0] != out_buf_q && par_buf_q[1] != out_buf_q && 32'(out_buf_q) < NumBufs && 32'(par_buf_q[0]) < NumBufs && 32'(par_buf_q[1]) < NumBufs)
+  `VY_ASSERT(a_swap_quiet, end_emit_i |-> !dec_we)
+  `VY_ASSERT(a_buf_read_after_write, dec_we && buf_re_i |-> dec_waddr != buf_raddr)
+  `VY_ASSERT(a_buf_read_range, buf_re_i |-> 32'(buf_col_i) < PayloadCols)
+  `VY_ASSERT(a_ch_read_after_write, ch_we && s1_valid_q |-> c2_col_q != s1_col_q)
   `VY_ASSERT(a_result_idle, s4_last_q |-> !(s3_valid_q && s3_dpar_q == s4_dpar_q))
   `VY_ASSERT(a_count_range, s3_valid_q |-> 32'(count_q[s3_dpar_q]) + 32'(differ_count) <= NumSyms)
 

@@ -1,7 +1,8 @@
-// Output buffer and the m_axis stream. At an emitting end decision the payload
-// decisions are copied into the buffer and the packet is sent from a one-beat
-// output register, payload beats first and the status beat last. Status-only
-// packets wait in a one-entry register and go out only between decode packets.
+// The m_axis stream. At an emitting end decision the packet is sent from a one-beat
+// output register, payload beats first and the status beat last. A payload beat is
+// half a column of the output decision buffer, so the buffer is read once for every
+// two beats, a cycle ahead of the first. Status-only packets wait in a one-entry
+// register and go out only between decode packets.
 module vy_synd_out
   import vy_pkg::*;
 #(
@@ -12,11 +13,13 @@ module vy_synd_out
   input logic rst_ni,
   // verilator lint_on SYNCASYNCNET
 
-  input  logic                              dec_end_valid_i,
-  input  dec_end_t                          dec_end_i,
-  input  gf_t      [PayloadCols-1:0][Z-1:0] copy_i,
-  input  logic     [     CountW-1:0]        corrected_i,
-  output logic                              obuf_free_o,
+  input  logic                  dec_end_valid_i,
+  input  dec_end_t              dec_end_i,
+  input  logic     [CountW-1:0] corrected_i,
+  output logic                  obuf_free_o,
+  output logic                  buf_re_o,
+  output logic     [  ColW-1:0] buf_col_o,
+  input  gf_t      [     Z-1:0] buf_word_i,
 
   input  logic         so_valid_i,
   input  status_only_t so_i,
@@ -38,11 +41,10 @@ module vy_synd_out
   localparam int unsigned BeatW = $clog2(MaxBeats + 1);
   localparam int unsigned BeatsPerCol = Z / SymsPerBeat;
 
-  typedef logic [MaxBeats-1:0][AxisW-1:0] obuf_t;
+  typedef logic [BeatsPerCol-1:0][AxisW-1:0] column_beats_t;
 
   // Decode packet state
   logic                dec_take;
-  obuf_t               obuf_q;
   logic                busy_q;
   logic                busy_d;
   logic                status_loaded_q;
@@ -67,9 +69,8 @@ module vy_synd_out
 
   always_ff @(posedge clk_i) begin
     if (dec_take) begin
-      obuf_q      <= obuf_t'(copy_i);
       status_q    <= dec_status;
-      pay_beats_q <= BeatW'(BeatsPerCol * (NumCols - 32'(dec_end_i.rows)));
+      pay_beats_q <= BeatW'(BeatsPerCol) * (BeatW'(NumCols) - BeatW'(dec_end_i.rows));
     end
   end
 
@@ -111,6 +112,16 @@ module vy_synd_out
   assign dec_load      = busy_q && !status_loaded_q && out_ready;
   assign so_load       = so_full_q && !busy_q && !dec_take && out_ready;
 
+  // Buffer reads. The read data holds until the next read, so the next column is
+  // read with the second beat of a column.
+  column_beats_t buf_beats;
+  logic          next_col;
+
+  assign buf_beats = column_beats_t'(buf_word_i);
+  assign next_col  = dec_load && beat_q[0] && beat_q + 1'b1 < pay_beats_q;
+  assign buf_re_o  = dec_take || next_col;
+  assign buf_col_o = dec_take ? '0 : ColW'(beat_q >> 1) + 1'b1;
+
   always_comb begin
     busy_d          = busy_q;
     status_loaded_d = status_loaded_q;
@@ -130,7 +141,7 @@ module vy_synd_out
         tlast_d         = 1'b1;
         status_loaded_d = 1'b1;
       end else begin
-        tdata_d = obuf_q[beat_q];
+        tdata_d = buf_beats[beat_q[0]];
         tlast_d = 1'b0;
         beat_d  = beat_q + 1'b1;
       end
@@ -200,6 +211,8 @@ module vy_synd_out
       dec_take |-> dec_end_i.rows >= RowCntW'(NumCols - PayloadCols) && dec_end_i.rows <= RowCntW'(MaxRows))
   `VY_ASSERT(a_dec_end_emit, dec_take |-> !dec_end_i.aborted)
   `VY_PROVE(a_beat_range, !busy_q || beat_q <= pay_beats_q)
+  `VY_PROVE(a_beats_even, !busy_q || !pay_beats_q[0])
+  `VY_PROVE(a_buf_col_range, !buf_re_o || 32'(buf_col_o) < PayloadCols)
   `VY_PROVE(a_load_exclusive, !(dec_load && so_load))
   `VY_PROVE(a_tuser_last, !m_axis_tvalid_o || m_axis_tuser_o == m_axis_tlast_o)
   `VY_PROVE(a_status_only_idle, !so_load || (!busy_q && !dec_take))

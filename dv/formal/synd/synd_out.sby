@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-# 28 payload columns (8-row profiles) keep the output buffer at 56 beats
+# 28 payload columns (8-row profiles) keep the packet at 56 payload beats
 read_slang -DFORMAL -I. vy_pkg.sv vy_synd_out.sv vy_synd_out_harness.sv --top vy_synd_out_harness
 prep -top vy_synd_out_harness
 

@@ -1,6 +1,8 @@
 // Proof harness of the vy_synd output stream. The end decisions and status-only
 // completions are free inputs under the rules of vy_sched_ctrl and vy_rrc, and a
 // monitor on m_axis checks every packet against the end decision that made it.
+// The decision buffer is a RAM model whose word names the column read, so every
+// payload beat also shows which half of which column it carries.
 module vy_synd_out_harness
   import vy_pkg::*;
 #(
@@ -9,13 +11,12 @@ module vy_synd_out_harness
   input logic clk_i,
   input logic rst_ni,
 
-  input logic                                  dec_end_valid_i,
-  input dec_end_t                              dec_end_i,
-  input gf_t          [PayloadCols-1:0][Z-1:0] copy_i,
-  input logic         [     CountW-1:0]        corrected_i,
-  input logic                                  so_valid_i,
-  input status_only_t                          so_i,
-  input logic                                  m_axis_tready_i
+  input logic                      dec_end_valid_i,
+  input dec_end_t                  dec_end_i,
+  input logic         [CountW-1:0] corrected_i,
+  input logic                      so_valid_i,
+  input status_only_t              so_i,
+  input logic                      m_axis_tready_i
 );
 
   localparam int unsigned PayBeats = PayloadCols * Z / SymsPerBeat;
@@ -28,6 +29,9 @@ module vy_synd_out_harness
   logic                tlast;
   logic                tuser;
   status_t             status;
+  logic                buf_re;
+  logic    [ ColW-1:0] buf_col;
+  gf_t     [    Z-1:0] buf_word;
 
   /* verilator lint_off PINCONNECTEMPTY */
   vy_synd_out #(
@@ -37,9 +41,11 @@ module vy_synd_out_harness
     .rst_ni         (rst_ni),
     .dec_end_valid_i(dec_end_valid_i),
     .dec_end_i      (dec_end_i),
-    .copy_i         (copy_i),
     .corrected_i    (corrected_i),
     .obuf_free_o    (obuf_free),
+    .buf_re_o       (buf_re),
+    .buf_col_o      (buf_col),
+    .buf_word_i     (buf_word),
     .so_valid_i     (so_valid_i),
     .so_i           (so_i),
     .so_ready_o     (so_ready),
@@ -54,6 +60,18 @@ module vy_synd_out_harness
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign status = status_t'(tdata);
+
+  // Buffer RAM model: registered read data that holds until the next read. The
+  // half h of column c reads as the number 2c + h.
+  logic [ColW-1:0] read_col_q;
+
+  always @(posedge clk_i) begin
+    if (buf_re) begin
+      read_col_q <= buf_col;
+    end
+  end
+
+  assign buf_word = {AxisW'({read_col_q, 1'b1}), AxisW'({read_col_q, 1'b0})};
 
   logic dec_take;
   logic accept;
@@ -132,6 +150,7 @@ module vy_synd_out_harness
       end
       if (accept && !tlast) begin
         a_payload_in_packet : assert (pending_q && beats_q < CountBits'(PayBeats));
+        a_payload_beat : assert (tdata == AxisW'(beats_q));
       end
 
       // A decode packet is all its payload beats and then its status, and a
