@@ -49,8 +49,8 @@ module vy_synd_acc
     ret_hold = '0;
     ret_hold.col = ret_i.col;
     ret_hold.win = ret_i.win;
-    for (int r = 0; r < MaxRows; r++) begin
-      for (int j = 0; j < MaxRows; j++) begin
+    for (int unsigned r = 0; r < MaxRows; r++) begin
+      for (int unsigned j = 0; j < MaxRows; j++) begin
         if (ret_rows_i[j].valid && ret_rows_i[j].row == RowW'(r)) begin
           ret_hold.rows[r].valid  = 1'b1;
           ret_hold.rows[r].coef   = ret_rows_i[j].coef;
@@ -107,10 +107,10 @@ module vy_synd_acc
   always_ff @(posedge clk_i) begin
     if (upd_take) begin
       s1_dpar_q <= upd_edge_i.dpar;
-      for (int r = 0; r < MaxRows; r++) begin
+      for (int unsigned r = 0; r < MaxRows; r++) begin
         s1_row_valid_q[r] <= upd_hold.rows[r].valid;
         s1_offset_q[r]    <= upd_hold.rows[r].offset;
-        for (int k = 0; k < Lanes; k++) begin
+        for (int unsigned k = 0; k < Lanes; k++) begin
           s1_prod_q[r][k] <= vy_gf_pkg::gf_mul(upd_hold.rows[r].coef, upd_dec_i[k]);
         end
       end
@@ -153,7 +153,7 @@ module vy_synd_acc
     if (s1_valid_q) begin
       s2_dpar_q    <= s1_dpar_q;
       s2_residue_q <= row_residue;
-      for (int r = 0; r < MaxRows; r++) begin
+      for (int unsigned r = 0; r < MaxRows; r++) begin
         s2_mask_q[r] <= s1_row_valid_q[r] ? row_mask[r] : '0;
       end
     end
@@ -166,7 +166,7 @@ module vy_synd_acc
   logic    [NumPar-1:0]              acc_clear;
 
   always_comb begin
-    for (int p = 0; p < NumPar; p++) begin
+    for (int unsigned p = 0; p < NumPar; p++) begin
       acc_clear[p] = squash_i || (s3_last_q && s3_dpar_q == 1'(p));
     end
   end
@@ -175,12 +175,12 @@ module vy_synd_acc
     if (!rst_ni) begin
       acc_q <= '0;
     end else begin
-      for (int p = 0; p < NumPar; p++) begin
+      for (int unsigned p = 0; p < NumPar; p++) begin
         if (acc_clear[p]) begin
           acc_q[p] <= '0;
         end else if (s2_valid_q && s2_dpar_q == 1'(p)) begin
-          for (int r = 0; r < MaxRows; r++) begin
-            for (int i = 0; i < Z; i++) begin
+          for (int unsigned r = 0; r < MaxRows; r++) begin
+            for (int unsigned i = 0; i < Z; i++) begin
               if (s2_mask_q[r][i]) begin
                 acc_q[p][r][i] <= acc_q[p][r][i] ^ s2_residue_q[r][i%Lanes];
               end
@@ -195,9 +195,9 @@ module vy_synd_acc
   logic [NumPar-1:0][NumBlocks-1:0] block_nonzero;
 
   always_comb begin
-    for (int p = 0; p < NumPar; p++) begin
-      for (int r = 0; r < MaxRows; r++) begin
-        for (int b = 0; b < Groups; b++) begin
+    for (int unsigned p = 0; p < NumPar; p++) begin
+      for (int unsigned r = 0; r < MaxRows; r++) begin
+        for (int unsigned b = 0; b < Groups; b++) begin
           block_nonzero[p][r*Groups+b] = |acc_q[p][r][b*Lanes+:Lanes];
         end
       end
@@ -257,11 +257,11 @@ module vy_synd_acc
   logic [MaxRows-1:0][MaxRows-1:0] row_hit;
 
   always_comb begin
-    for (int j = 0; j < MaxRows; j++) begin
+    for (int unsigned j = 0; j < MaxRows; j++) begin
       own_row_hit[j] = ret_rows_i[j].valid && ret_rows_i[j].row == ret_i.layer &&
           ret_i.win == IdxW'(Lanes) * IdxW'(ret_i.grp) + ret_rows_i[j].shift &&
           ret_rows_i[j].coef == ret_i.coef;
-      for (int r = 0; r < MaxRows; r++) begin
+      for (int unsigned r = 0; r < MaxRows; r++) begin
         row_hit[r][j] = ret_rows_i[j].valid && ret_rows_i[j].row == RowW'(r);
       end
     end

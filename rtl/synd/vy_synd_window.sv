@@ -15,13 +15,13 @@ module vy_synd_window
   localparam int unsigned LaneW = $clog2(Lanes);
 
   always_comb begin
-    for (int j = 0; j < Lanes; j++) begin
+    for (int unsigned j = 0; j < Lanes; j++) begin
       logic [LaneW-1:0] lane;
       lane = LaneW'(j) - start_i[LaneW-1:0];
       residue_o[j] = lane_i[lane];
     end
 
-    for (int i = 0; i < Z; i++) begin
+    for (int unsigned i = 0; i < Z; i++) begin
       logic [IdxW-1:0] distance;
       distance  = IdxW'(i) - start_i;
       mask_o[i] = distance < IdxW'(Lanes);
