@@ -118,6 +118,12 @@ reviewed with the same method. Rows 17 to 20 changed the block.
      patterns 8 to 15 and Verilator as bit
      patterns, so every decode on the netlist
      failed while the RTL passed.
+22   ``vy_synd`` kept its decision copies and the  high      The channel decisions and three decision      top-level suite, bit-exact
+     output buffer in flops and copied 8,704 bits            buffers are kept a column per word in two     with 0 latency deviation;
+     in one cycle, 175,700 cells in synthesis, so            ``vy_ram_1r1w`` RAMs. An emitting end         formal proof
+     ``vy_synd`` could not be laid out.                      decision hands the final iteration's buffer   ``synd/synd_out``
+                                                             to the output by pointer, and the packet
+                                                             reads one column for every two beats.
 ===  ============================================  ========  ============================================  ==============================
 
 Tracker review
