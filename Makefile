@@ -22,18 +22,21 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s $(BUILD)/elab/elab.ys
 	$(PYTHON) syn/check_elab.py $(BUILD)/elab/yosys.log
 
-# The three suites run side by side, and the cases of each share one build
+# The runners take one job per core within the free memory, unless JOBS is given
+RUN_JOBS = $(if $(filter command line environment,$(origin JOBS)),--jobs $(JOBS))
+
+# The suites of dv/run_tests.py run side by side, and the cases of each share one build
 # With COVERAGE=1 the suites of make test run on coverage builds, and make coverage
 # reports on their data instead of running them a second time
 test:
 	mkdir -p $(BUILD)
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(COVERAGE),--coverage)
+	$(PYTHON) dv/run_tests.py --build $(BUILD) $(RUN_JOBS) $(if $(COVERAGE),--coverage)
 
 # COVERAGE_FLAGS=--strict also fails on a figure under the target
 COVERAGE_FLAGS ?=
 coverage:
 	mkdir -p $(BUILD)
-	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) \
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage $(RUN_JOBS) \
 	  $(if $(COVERAGE),--report-only) $(COVERAGE_FLAGS)
 
 test-model:
@@ -56,7 +59,7 @@ soak:
 FORMAL_KNOWN_FAIL := sel/sel6of16_full
 
 formal:
-	$(PYTHON) scripts/run_formal.py --build $(BUILD)/formal --jobs $(JOBS) \
+	$(PYTHON) scripts/run_formal.py --build $(BUILD)/formal $(RUN_JOBS) \
 	  $(addprefix --known-fail ,$(FORMAL_KNOWN_FAIL))
 
 # Slow-corner libraries of the standard cells and the memory macros
@@ -241,12 +244,13 @@ accuracy:
 	mkdir -p $(BUILD)/accuracy
 	$(PYTHON) dv/model/accuracy.py --cores $(ACCURACY_CORES) --out $(BUILD)/accuracy/accuracy.json
 
-# Every mutant is built on its own copy of the tree, a few builds at once within the
-# free memory; MUTANT_FLAGS takes e.g. --only m02 m08 or --build-prefix CMD
+# Every mutant of each table in dv/mutants is built on its own copy of the tree, a few
+# builds at once within the free memory, and the probes of probes.csv follow.
+# MUTANT_FLAGS takes e.g. --only m02 m08, --table FILE or --build-prefix CMD
 MUTANT_FLAGS ?=
 
 mutants:
-	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS) --build $(abspath $(BUILD))/mutants $(MUTANT_FLAGS)
+	$(PYTHON) scripts/run_mutants.py $(RUN_JOBS) --build $(abspath $(BUILD))/mutants $(MUTANT_FLAGS)
 
 clean:
 	rm -rf $(BUILD)

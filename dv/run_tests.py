@@ -3,6 +3,7 @@
 import argparse
 import os
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -15,6 +16,68 @@ PYTEST = re.compile(r"(?:(\d+) failed, )?(\d+) passed")
 
 # Top-level cases that fail on the current RTL, listed in doc/verification.rst
 KNOWN_FAIL = ("jobs_epoch",)
+
+# Memory of one job: a top-level simulation takes under 50 MB, but a build beside it
+# takes about 1 GB for Verilator and 0.5 GB for each compiler
+JOB_MEMORY = 1 << 30
+
+
+def default_jobs(job_memory=JOB_MEMORY):
+    """One job per core, fewer when the free memory is short."""
+    cores = len(os.sched_getaffinity(0))
+    try:
+        with open("/proc/meminfo") as meminfo:
+            free = next(int(line.split()[1]) << 10 for line in meminfo
+                        if line.startswith("MemAvailable:"))
+    except (OSError, StopIteration, ValueError):
+        return cores
+    return max(1, min(cores, free // job_memory))
+
+
+# clang compiles the generated C++ about three times faster than GCC, in half the
+# memory, so the Verilator builds use it where it is installed
+CLANG = "clang++-19"
+
+
+def make_flags(level):
+    """Verilator -MAKEFLAGS that compile the C++ at this level and run-once code at -O0."""
+    flags = [f"OPT_FAST={level}", f"OPT_GLOBAL={level}", "OPT_SLOW=-O0"]
+    clang = shutil.which(CLANG)
+    if clang:
+        # libstdc++ offers coroutines to clang only in C++20
+        flags += [f"CXX={clang}", f"LINK={clang}", "CFG_CXXFLAGS_COROUTINES=-std=gnu++20"]
+    return ["-MAKEFLAGS", " ".join(flags)]
+
+
+def suites(build, jobs, coverage):
+    """(name, command, time-out in seconds, niceness) of every suite. Each one prints a
+    closing 'N passed, M failed' line, or pytest's own."""
+    benches = build / "coverage" if coverage else build
+    extra = ["--coverage"] if coverage else []
+    # The top-level suite takes longest, so the others run at a lower priority
+    return [
+        ("model", [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model/tests"],
+         600, 5),
+        ("cnp", [sys.executable, "dv/cnp_tb/run_cnp.py", "--build-dir", str(benches / "cnp_tb"),
+                 "--jobs", jobs, *extra], 1200, 5),
+        ("top", [sys.executable, "dv/tb/run_top.py", "--build", str(benches / "top"),
+                 "--jobs", jobs, *extra, *(f"--known-fail={name}" for name in KNOWN_FAIL)],
+         3000, 0),
+    ]
+
+
+def counts(output):
+    """(passed, failed) from the last line that counts passes, or None."""
+    lines = [line for line in output.splitlines() if "passed" in line]
+    if not lines:
+        return None
+    match = COUNT.search(lines[-1])
+    if match and "failed" in lines[-1] and match.group(2) is not None:
+        return int(match.group(1)), int(match.group(2))
+    match = PYTEST.search(lines[-1])
+    if match:
+        return int(match.group(2)), int(match.group(1) or 0)
+    return None
 
 
 def run(name, cmd, timeout, nice):
@@ -29,22 +92,9 @@ def run(name, cmd, timeout, nice):
             output = output.decode(errors="replace")
         return output + f"\n== {name}: timed out after {timeout} s\n", 0, 1
     output = proc.stdout
-    lines = [line for line in output.splitlines() if "passed" in line]
-    passed = failed = 0
-    parsed = False
-    if lines:
-        last = lines[-1]
-        if name == "model":
-            match = PYTEST.search(last)
-            if match:
-                failed, passed = int(match.group(1) or 0), int(match.group(2))
-                parsed = True
-        else:
-            match = COUNT.search(last)
-            if match:
-                passed, failed = int(match.group(1)), int(match.group(2) or 0)
-                parsed = True
-    if not parsed:
+    result = counts(output)
+    passed, failed = result or (0, 0)
+    if result is None:
         output += f"\n== {name}: no result line, counted as a failure"
         failed += 1
     elif proc.returncode != 0 and failed == 0:
@@ -57,24 +107,13 @@ def run(name, cmd, timeout, nice):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=0,
+                        help="jobs of each suite, default one per core within the free memory")
     parser.add_argument("--coverage", action="store_true",
                         help="run both testbenches on coverage builds, data under BUILD/coverage")
     args = parser.parse_args()
     build = Path(args.build).resolve()
-    jobs = str(max(1, args.jobs))
-    benches = build / "coverage" if args.coverage else build
-    coverage = ["--coverage"] if args.coverage else []
-    # The top-level suite takes longest, so the other two run at a lower priority
-    suites = [
-        ("model", [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model/tests"],
-         600, 5),
-        ("cnp", [sys.executable, "dv/cnp_tb/run_cnp.py", "--build-dir", str(benches / "cnp_tb"),
-                 "--jobs", jobs] + coverage, 1200, 5),
-        ("top", [sys.executable, "dv/tb/run_top.py", "--build", str(benches / "top"),
-                 "--jobs", jobs] + coverage + [f"--known-fail={name}" for name in KNOWN_FAIL],
-         3000, 0),
-    ]
+    jobs = str(args.jobs if args.jobs > 0 else default_jobs())
 
     # Suites run side by side, each one's output is printed whole once it ends
     lock = threading.Lock()
@@ -90,7 +129,8 @@ def main():
             totals[1] += failed
 
     start = time.monotonic()
-    threads = [threading.Thread(target=run_suite, args=suite) for suite in suites]
+    threads = [threading.Thread(target=run_suite, args=suite)
+               for suite in suites(build, jobs, args.coverage)]
     for thread in threads:
         thread.start()
     for thread in threads:

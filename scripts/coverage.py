@@ -2,7 +2,6 @@
 """Runs the top-level and check-node suites on coverage builds and reports RTL coverage."""
 
 import argparse
-import os
 import re
 import subprocess
 import sys
@@ -126,7 +125,8 @@ def figure(hit, total):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=0,
+                        help="jobs of each suite, default one per core within the free memory")
     parser.add_argument("--known-fail", action="append", default=[], metavar="NAME")
     parser.add_argument("--report-only", action="store_true", help="report on the data of the last run")
     parser.add_argument("--strict", action="store_true", help="fail on a figure under the target")

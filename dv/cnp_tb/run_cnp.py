@@ -14,6 +14,9 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 
+sys.path.insert(0, str(REPO / "dv"))
+from run_tests import default_jobs, make_flags  # noqa: E402
+
 BENCHES = {"ecn": "tb_ecn", "cnp": "tb_cnp"}
 BUILD_TIMEOUT = 900
 GEN_TIMEOUT = 900
@@ -45,7 +48,7 @@ def build(bench, build_dir, jobs, coverage):
     log = build_dir / f"build_{bench}.log"
     cmd = ["verilator", "--binary", "--timing", "--assert", "-j", str(jobs),
            "--timescale", "1ns/1ps", "-Wno-fatal",
-           *(["--coverage-line", "--coverage-user"] if coverage else []),
+           *(["--coverage-line", "--coverage-user"] if coverage else []), *make_flags("-O1"),
            "--top-module", bench, "--Mdir", str(obj), "-o", bench,
            f"+incdir+{REPO / 'rtl' / 'common'}",
            *map(str, rtl_sources()), str(HERE / f"{bench}.sv")]
@@ -113,12 +116,13 @@ def main():
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "cnp_tb")
     parser.add_argument("--only", nargs="*", help="run these tests only")
     parser.add_argument("--timeout", type=int, default=300, help="seconds per test")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
-                        help="tests run at once, and build jobs")
+    parser.add_argument("--jobs", type=int, default=0,
+                        help="tests run at once, and build jobs, default one per core within "
+                             "the free memory")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage, one data file per test")
     args = parser.parse_args()
-    jobs = max(1, args.jobs)
+    jobs = args.jobs if args.jobs > 0 else default_jobs()
     build_dir = args.build_dir.resolve()
     if args.coverage:
         build_dir = build_dir / "coverage_build"

@@ -19,12 +19,17 @@ GENERATORS = {"gen_jobs": ROOT / "dv" / "model" / "gen_jobs.py",
               "gen_flow": ROOT / "dv" / "model" / "gen_flow.py"}
 CHECKERS = {"check_flow": ROOT / "dv" / "model" / "check_flow.py"}
 
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import default_jobs, make_flags  # noqa: E402
+
 BASE_FLAGS = [
     "--binary", "--timing", "--assert", "-O3",
     "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
     "-Wno-fatal", "--top-module", "tb_top", "-o", "tb_top",
 ]
 RTL_FILES = ["-F", "rtl/vy_nbldpc.f", "-F", "dv/tb/tb_top.f"]
+# The long cases run 8 times slower at -O0, and -Os takes 4 times the CPU of -O0 to compile
+RTL_MAKEFLAGS = make_flags("-O1")
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # Gate-level build: the three synthesized parts, the cell models that dv/gate/cell_models.py
@@ -102,7 +107,7 @@ def build(build_dir, args):
     if args.netlist:
         return build_gate(build_dir, args)
     obj = build_dir / ("tb_top_cov" if args.coverage else "tb_top")
-    flags = BASE_FLAGS + RTL_FILES + (COVERAGE_FLAGS if args.coverage else [])
+    flags = BASE_FLAGS + RTL_FILES + RTL_MAKEFLAGS + (COVERAGE_FLAGS if args.coverage else [])
     binary = obj / "tb_top"
     stamp = obj / "flags.txt"
     if (binary.is_file() and binary.stat().st_mtime > newest_source() and stamp.is_file()
@@ -360,8 +365,9 @@ def main():
     parser.add_argument("--plusarg", action="append", default=[], metavar="ARG",
                         help="extra simulator plusarg without the '+', e.g. script_trace")
     parser.add_argument("--build", default=str(ROOT / "build"), help="build directory")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
-                        help="generators and simulations run at once, and build jobs")
+    parser.add_argument("--jobs", type=int, default=0,
+                        help="generators and simulations run at once, and build jobs, default one "
+                             "per core within the free memory")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage, one data file per case")
     parser.add_argument("--netlist", metavar="DIR",
@@ -376,7 +382,7 @@ def main():
     parser.add_argument("--gen-timeout", type=int, default=1800)
     parser.add_argument("--sim-timeout", type=int, default=3600)
     args = parser.parse_args()
-    args.jobs = max(1, args.jobs)
+    args.jobs = args.jobs if args.jobs > 0 else default_jobs()
     if args.netlist and args.coverage:
         parser.error("--netlist and --coverage cannot be combined")
     if (args.rtl_lanes or args.rtl_module) and not args.netlist:
