@@ -2,6 +2,7 @@
 """Runs every dv/formal/*/*.sby with SymbiYosys and prints one line per proof."""
 
 import argparse
+import json
 import os
 import re
 import shutil
@@ -13,7 +14,31 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[1]
-TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "boolector"]
+TOOLS = ["sby", "yosys"]
+# Programs behind the engines and solvers of the [engines] sections
+ENGINE_TOOLS = {"smtbmc": "yosys-smtbmc", "abc": "yosys-abc", "btor": "btormc"}
+SOLVER_TOOLS = {"yices": "yices-smt2", "boolector": "boolector", "bitwuzla": "bitwuzla",
+                "z3": "z3", "btormc": "btormc"}
+# A proof can take a few GB in the solver
+PROOF_MEMORY = 2 << 30
+MAX_PROOFS = 4
+
+sys.path.insert(0, str(REPO / "dv"))
+from run_tests import default_jobs  # noqa: E402
+
+
+def engine_tools(text):
+    """Programs that the [engines] section of a .sby file runs."""
+    section = re.search(r"^\[engines\]\n(.*?)(?:^\[|\Z)", text, re.M | re.S)
+    tools = set()
+    for line in (section.group(1) if section else "").splitlines():
+        words = [word for word in line.split(":")[-1].split() if not word.startswith("-")]
+        if not words:
+            continue
+        tools.add(ENGINE_TOOLS.get(words[0], words[0]))
+        if words[0] == "smtbmc":
+            tools.add(SOLVER_TOOLS.get(words[1] if len(words) > 1 else "yices"))
+    return tools - {None}
 
 
 def option(text, key):
@@ -21,15 +46,20 @@ def option(text, key):
     return found.group(1) if found else "-"
 
 
-def prove(sby, build, timeout):
+def tasks_of(text):
+    tasks = re.search(r"^\[tasks\]\n(.*?)(?:^\[|\Z)", text, re.M | re.S)
+    return tasks.group(1).split() if tasks else []
+
+
+def prove(sby, build, timeout, jobs):
     name = f"{sby.parent.name}/{sby.stem}"
     text = sby.read_text()
     workdir = build / sby.parent.name / sby.stem
     workdir.parent.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
-    tasks = re.search(r"^\[tasks\]\n(.*?)(?:^\[|\Z)", text, re.M | re.S)
-    count = len(tasks.group(1).split()) if tasks else 1
-    proc = subprocess.Popen(["sby", "-f", "--prefix", str(workdir), str(sby)], cwd=sby.parent,
+    count = len(tasks_of(text)) or 1
+    proc = subprocess.Popen(["sby", "-f", "-j", str(jobs), "--prefix", str(workdir), str(sby)],
+                            cwd=sby.parent,
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             start_new_session=True)
     try:
@@ -53,7 +83,8 @@ def prove(sby, build, timeout):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/formal")
-    parser.add_argument("--jobs", type=int, default=4, help="at most four run at once")
+    parser.add_argument("--jobs", type=int, default=0,
+                        help="solver processes at once, default one per core within the free memory")
     parser.add_argument("--timeout", type=int, default=600, help="seconds per proof")
     parser.add_argument("--known-fail", action="append", default=[], metavar="DIR/NAME",
                         help="leave this proof out, or with --run-known report its failure apart")
@@ -61,13 +92,14 @@ def main():
                         help="also run the proofs given with --known-fail")
     args = parser.parse_args()
 
-    missing = [tool for tool in TOOLS if shutil.which(tool) is None]
-    if missing:
-        print(f"ERROR missing tools: {' '.join(missing)}")
-        return 1
     proofs = sorted((REPO / "dv" / "formal").glob("*/*.sby"))
     if not proofs:
         print("ERROR no .sby file under dv/formal")
+        return 1
+    tools = set(TOOLS).union(*(engine_tools(sby.read_text()) for sby in proofs))
+    missing = sorted(tool for tool in tools if shutil.which(tool) is None)
+    if missing:
+        print(f"ERROR missing tools: {' '.join(missing)}")
         return 1
 
     names = {f"{sby.parent.name}/{sby.stem}" for sby in proofs}
@@ -81,8 +113,29 @@ def main():
 
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    with ThreadPoolExecutor(max_workers=max(1, min(args.jobs, 4))) as pool:
-        results = list(pool.map(lambda sby: prove(sby, build, args.timeout), proofs))
+    # Up to four proofs at once, sharing the jobs among their tasks. The longest go first,
+    # by the times of the last run, else by their number of tasks.
+    history_file = build / "proof_times.json"
+    try:
+        history = json.loads(history_file.read_text())
+    except (OSError, ValueError):
+        history = {}
+    jobs = args.jobs if args.jobs > 0 else default_jobs(PROOF_MEMORY)
+    at_once = max(1, min(jobs, MAX_PROOFS, len(proofs)))
+    task_jobs = max(1, -(-jobs // at_once))
+
+    def expected(sby):
+        name = f"{sby.parent.name}/{sby.stem}"
+        return history.get(name, 0), len(tasks_of(sby.read_text()))
+
+    order = sorted(proofs, key=expected, reverse=True)
+    with ThreadPoolExecutor(max_workers=at_once) as pool:
+        done = dict(zip(order, pool.map(lambda sby: prove(sby, build, args.timeout, task_jobs),
+                                        order)))
+    results = [done[sby] for sby in proofs]
+    history.update({name: round(seconds, 1) for name, _, _, result, seconds in results
+                    if result == "PASS"})
+    history_file.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
 
     failed, known = [], [f"{sby.parent.name}/{sby.stem}" for sby in skipped]
     for sby in skipped:
