@@ -18,10 +18,14 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
-TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 PROBES = ROOT / "dv" / "mutants" / "probes.csv"
+# Every other table of the folder is a table of drawn mutants with the same columns
+TABLES = sorted(path for path in (ROOT / "dv" / "mutants").glob("*.csv") if path != PROBES)
 COPIED = ["rtl", "dv/tb", "dv/cnp_tb", "dv/formal", "dv/mutants/commit_tb"]
 MAX_WAIVERS = 2
+
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import make_flags  # noqa: E402
 
 # A row's line may have moved since the draw: the old text is looked for this far
 # around the recorded line first, then anywhere in its file, then in its unit folder
@@ -35,8 +39,7 @@ BUILD_MEMORY = 1.5 * 2**30
 # so compile time matters far more than simulation speed. The generated files are
 # concatenated into eight groups whatever the number of compile jobs, which keeps one
 # compiler at about 0.6 GB.
-FAST_BUILD = ["-O1", "--output-groups", "8",
-              "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+FAST_BUILD = ["-O1", "--output-groups", "8", *make_flags("-O0")]
 TOP_FLAGS = ["--binary", "--timing", "--assert", *FAST_BUILD, "--x-assign", "unique",
              "--x-initial", "unique", "--timescale", "1ns/1ps", "-Wno-fatal",
              "--top-module", "tb_top", "-o", "tb_top", "-F", "rtl/vy_nbldpc.f", "-F", "dv/tb/tb_top.f"]
@@ -416,11 +419,13 @@ def main():
     parser.add_argument("--build", type=Path, default=Path("/tmp/vy_mutants"),
                         help="build folder, outside the repository")
     parser.add_argument("--source", type=Path, default=ROOT, help="tree to copy")
-    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--table", type=Path, action="append", default=[],
+                        help="table of drawn mutants, may be given more than once, default "
+                             "every table of dv/mutants but the probes")
     parser.add_argument("--probes", type=Path, default=PROBES,
                         help="table of checker probes, run after the drawn table")
     parser.add_argument("--no-probes", action="store_true", help="run the drawn table only")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+    parser.add_argument("--jobs", type=int, default=0,
                         help="mutants in flight at once")
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="builds at once, default from the cores and the free memory")
@@ -439,9 +444,12 @@ def main():
     build_dir = args.build.resolve()
     start = time.monotonic()
 
-    with args.table.open(newline="") as handle:
-        rows = list(csv.DictReader(handle))
-    waived = {row["id"] for row in rows if row.get("waiver", "").strip()}
+    rows, waived = [], {}
+    for table in args.table or TABLES:
+        with table.open(newline="") as handle:
+            drawn = list(csv.DictReader(handle))
+        rows += drawn
+        waived[table.name] = {row["id"] for row in drawn if (row.get("waiver") or "").strip()}
     if not args.no_probes:
         with args.probes.open(newline="") as handle:
             probes = list(csv.DictReader(handle))
@@ -453,6 +461,12 @@ def main():
             print("0 passed, 1 failed")
             return 1
         rows += probes
+    ids = [row["id"] for row in rows]
+    repeated = sorted({name for name in ids if ids.count(name) > 1})
+    if repeated:
+        print(f"row ids in more than one row: {' '.join(repeated)}")
+        print("0 passed, 1 failed")
+        return 1
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
     if not rows:
@@ -478,16 +492,20 @@ def main():
         print("the build folder must not be the source tree or inside a copied folder")
         print("0 passed, 1 failed")
         return 1
-    waived &= {row["id"] for row in rows}
-    if len(waived) > MAX_WAIVERS:
-        print(f"{len(waived)} waivers in the table, at most {MAX_WAIVERS} are allowed")
+    selected = {row["id"] for row in rows}
+    over = [f"{len(ids & selected)} in {name}" for name, ids in waived.items()
+            if len(ids & selected) > MAX_WAIVERS]
+    if over:
+        print(f"waivers {', '.join(over)}, at most {MAX_WAIVERS} are allowed in a table")
         print(f"0 passed, {len(rows)} failed")
         return 1
+    waived = set().union(*waived.values()) & selected
     build_dir.mkdir(parents=True, exist_ok=True)
     sampler = MemorySampler()
     sampler.start()
 
-    cores = os.cpu_count() or 1
+    cores = len(os.sched_getaffinity(0))
+    args.jobs = args.jobs if args.jobs > 0 else cores
     # Verilator runs on one core for about a third of a build, so two builds per three
     # cores keep the machine busy
     build_jobs = args.build_jobs or max(1, min(cores * 2 // 3,
