@@ -44,7 +44,7 @@ The top-level runner ``dv/tb/run_top.py`` builds ``tb_top`` once with Verilator 
 runs every case on that binary. The build runs beside the case generators, so the
 model writes the vectors while the C++ compiles, and the generators run at a lower
 priority so that they do not delay the build. Generators and simulations share a pool
-of ``--jobs`` slots (``JOBS`` in the Makefile, the number of cores by default). The
+of ``--jobs`` slots (see below for its size). The
 longest cases go first, by the generator and simulation times of the previous run
 kept in the build folder. Without them, a generator is ranked by the codewords of its
 case file, where a listed job counts ten times because the model searches for its
@@ -56,24 +56,60 @@ check-node runner ``dv/cnp_tb/run_cnp.py`` generates its vectors while it builds
 ``tb_ecn`` and ``tb_cnp``, and then runs its tests on the same pool size.
 
 The critical path of ``make test`` is the Verilator build of ``tb_top`` followed by
-the simulation of ``random``. CI runs ``make lint elab test coverage formal mutants
-COVERAGE=1``, so the suites run once, on coverage builds, and ``make coverage`` reports
-on their data. ``make mutants`` comes last and builds the top-level testbench once
-per top-level row and probe (the Mutation testing document gives its time). On the
-release RTL, from a clean clone with an empty home folder and nothing else running,
-the whole command took 28.4 minutes (1,701 s) on the 8-core machine. The three
-suites took 486 s of that and ``make mutants`` 945 s for 30 mutants and 7 probes,
-at a peak of 7.9 GiB. A run on the RTL before the ``vy_rotate`` fix, with the
-gate-level localization builds beside it, took 34.9 minutes. An earlier run on the RTL
-before the input register of ``vy_ingest``, without ``mutants`` and with one
-place-and-route run beside it, took 14.9 minutes: about 2.5 for lint and elab, 9 for
-the suites (the coverage build of ``tb_top`` took 334 s and the top-level cases 536 s
-in all), and about 3 for the report and the five proofs of that time.
+the simulation of ``random``.
 
-When ``ccache`` is installed, both runners compile through it with the cache in the
-build folder (``CCACHE_DIR``), because CI runs with an empty home folder. A rebuild
-then reuses every generated C++ file that a change left the same. The runners work
-the same without it, and a clean CI run gains nothing from it.
+Every runner sizes its pool to the machine. It takes one job per core (``nproc``), or
+fewer when ``MemAvailable`` in ``/proc/meminfo`` gives less than 1 GiB per job, and
+``JOBS=N`` on the make command line sets the pool instead. ``make formal`` counts 2 GiB
+per job and runs up to four proofs at once, sharing the jobs among the tasks of each
+(``sby -j``), and ``make mutants`` counts 1.5 GiB per build. Every runner also compiles
+through ``ccache`` when it is installed, with the cache in ``CCACHE_DIR`` (the runner's
+build folder unless it is set). A rebuild then reuses every generated C++ file that a
+change left the same. A mutant changes the root header that every generated file
+includes, so a clean run gains little from the cache.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what the machine image lacks, which is ``ccache`` and clang 19
+from Debian and galois and pytest from PyPI, and sets ``CCACHE_DIR`` to
+``build/ccache`` because CI runs with an empty home folder. It then runs ``make lint
+elab test coverage formal mutants COVERAGE=1`` one target at a time and prints the
+wall and CPU time of each. With ``COVERAGE=1`` the suites run once, on coverage
+builds, and ``make coverage`` reports on their data. ``make mutants`` comes last and
+builds the top-level testbench once per top-level row and probe (the Mutation testing
+document describes it). The run has to end within the 120 minutes that CI allows on
+a 2-core machine, so its CPU time must stay well under 240 minutes.
+
+The Verilator builds compile their C++ with clang when it is installed, and with GCC
+otherwise. The testbenches of ``make test`` use ``-O1``, and the mutant builds, which
+run one short case each, use ``-O0``. Code that runs once (constructors and initial
+values) is always compiled at ``-O0``. We chose the levels by building the coverage
+build of ``tb_top`` each way and running cases on the binaries, with ``/usr/bin/time
+-v`` on the shared 8-core machine. The load of other work there was 15 to 40, which
+inflates CPU time by up to 2.5 times, so the simulations below were run side by side
+at the same moment and the builds two at a time with four compile jobs each.
+
+===================================  ==============  ====================================
+C++ compiler and level               build, CPU      ``flow_linnet`` simulation, CPU
+===================================  ==============  ====================================
+GCC ``-Os`` (Verilator's default)    2,044 s         106 s
+GCC ``-O1``                          935 s           108 s
+GCC ``-O0``                          486 s           about 8 times ``-Os``
+clang ``-O1``                        676 s           95 s
+===================================  ==============  ====================================
+
+Verilator itself takes about 110 s of each build. GCC at ``-O0`` ran ``smoke``,
+``latency`` and ``flow_linnet`` 7.8 to 8.1 times slower than at ``-Os``, and
+``random`` alone takes about 540 s at ``-Os``, so ``-O0`` would cost the top-level
+suite far more than it saves in the build. One group of 38 generated files compiled
+in 56 s with GCC at ``-O0`` and in 20 s with clang at ``-O0``, 96 s at ``-O1`` and
+123 s at ``-O2``, and clang needed half the memory (0.47 against 1.0 GB).
+
+On the same machine at a load of 20 to 40, ``make formal`` took 563 s of wall time
+and 1,212 s of CPU time (1,188 s user and 24 s system) for its 7 proofs. The proof of
+``vy_rrc`` took 562 s of that, close to the 600 s limit of a proof, so it is the one
+to watch on a 2-core machine.
 
 Test plan
 ---------

@@ -68,11 +68,21 @@ coverage builds and `make coverage` reports on that run, and without it `make
 coverage` runs the testbenches itself. `make formal` runs every SymbiYosys proof in `dv/formal`.
 `make mutants` applies each of the 30 deliberate test mutants of `dv/mutants` to a copy
 of the tree, builds it and runs the test named for it, and fails on any mutant that
-survives without a waiver or cannot be run. It then runs the checker probes of
+survives without a waiver or cannot be run. Every table in `dv/mutants` other than
+`probes.csv` is run. It then runs the checker probes of
 `dv/mutants/probes.csv` the same way. These are faults placed by hand, and each must
-fail the testbench check that its row names. `.ci/run`
-installs the Python packages (galois, pytest) and runs the test command. Verilator 5.052, slang, Yosys
-0.69, SymbiYosys and Python 3.11 with NumPy are expected on the path.
+fail the testbench check that its row names.
+
+`.ci/run` installs what the machine image lacks: `ccache` and clang 19 from Debian
+(with `apt-get`, through `sudo` when it does not run as root) and galois and pytest
+from PyPI. It keeps the compiler cache in `build/ccache`, because CI runs with an
+empty home folder, and runs the targets of the test command one at a time, printing
+the wall and CPU time of each. Verilator 5.052, slang, Yosys 0.69, SymbiYosys with
+Yices, Bitwuzla and ABC, and Python 3.11 with NumPy are expected on the path. The
+Verilator builds compile their C++ with clang when it is installed, which takes about
+a third of the CPU time of GCC. Every runner takes one job per core (`nproc`), or fewer
+when the free memory (`MemAvailable`) is short, and `JOBS=N` on the make command line
+overrides that.
 
 More targets run outside CI. `make synth` synthesizes the whole design (or one module
 named by `SYNTH_TOP`) with the OpenROAD flow's Yosys step on ASAP7, with the RAM
@@ -117,6 +127,8 @@ come from one `.ci/run` on the RTL of this release.
 | deliberate test mutants killed | 30, half in control logic, at most 2 waived | 30 of 30 killed (15 control, 15 datapath), none waived | `make mutants` |
 | checker probes at the input port caught by the check they name | all | 7 of 7 | `make mutants` |
 | `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 15.8 minutes (945 s) for the 30 drawn mutants and the 7 probes, with five builds at once and a peak of 7.9 GiB, within the `.ci/run` below | `make mutants` |
+| CPU time of the coverage build of `tb_top` | none | 676 s with clang at `-O1`, against 2,044 s with GCC at `-Os` (Verilator's default) and the same simulation speed, on 8 cores of the shared machine at a load of 15 to 40 | `make test` |
+| `make formal` on 8 cores | none | 9.4 minutes (563 s) wall and 1,212 s of CPU time (1,188 s user, 24 s system) for the 7 proofs, on the shared machine at a load of 20 to 40 | `make formal` |
 | `.ci/run` from a clean clone with an empty HOME | about half an hour | 28.4 minutes (1,701 s) for lint, elab, test on coverage builds, coverage, formal, the 30 mutants and the 7 probes | `.ci/run` |
 | lint, elab and test alone | about ten minutes | not measured alone. The three test suites took 8.1 minutes in the `.ci/run` above, on coverage builds, above the target | `make lint elab test` |
 | size of the RTL | 7,000 to 9,500 lines, a guide only | 8,171 lines of SystemVerilog in `rtl/` (`wc -l rtl/*/*.sv rtl/*/*.svh`) | none |
