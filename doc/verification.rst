@@ -111,6 +111,16 @@ and 1,212 s of CPU time (1,188 s user and 24 s system) for its 7 proofs. The pro
 ``vy_rrc`` took 562 s of that, close to the 600 s limit of a proof, so it is the one
 to watch on a 2-core machine.
 
+For ``make mutants`` we ran row m01 alone once with each compiler, side by side
+(``MUTANT_FLAGS="--only m01 --build-jobs 2"``, which builds ``tb_top`` twice and runs
+``smoke``). It took 728 s of CPU time with GCC and 517 s with clang, both at ``-O0``,
+and Verilator took about 90 s of each build. The rows m01, m07 and m18, one for each
+testbench with the unchanged builds of ``tb_top``, ``tb_cnp`` and ``tb_commit``, took
+1,012 s of CPU time with clang at a load of 30 to 40, and the compiler cache served 15
+of their 140 compiler calls (the Verilator runtime files). About 230 s of CPU time
+for each of the 29 builds of ``tb_top`` makes ``make mutants`` the largest part of a
+CI run.
+
 Test plan
 ---------
 

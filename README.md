@@ -128,6 +128,7 @@ come from one `.ci/run` on the RTL of this release.
 | checker probes at the input port caught by the check they name | all | 7 of 7 | `make mutants` |
 | `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 15.8 minutes (945 s) for the 30 drawn mutants and the 7 probes, with five builds at once and a peak of 7.9 GiB, within the `.ci/run` below | `make mutants` |
 | CPU time of the coverage build of `tb_top` | none | 676 s with clang at `-O1`, against 2,044 s with GCC at `-Os` (Verilator's default) and the same simulation speed, on 8 cores of the shared machine at a load of 15 to 40 | `make test` |
+| CPU time of one top-level mutant (row m01 with the unchanged build, so two builds of `tb_top` and one run of `smoke`) | none | 517 s with clang against 728 s with GCC, both at `-O0`, run side by side on 8 cores of the shared machine | `make mutants` |
 | `make formal` on 8 cores | none | 9.4 minutes (563 s) wall and 1,212 s of CPU time (1,188 s user, 24 s system) for the 7 proofs, on the shared machine at a load of 20 to 40 | `make formal` |
 | `.ci/run` from a clean clone with an empty HOME | about half an hour | 28.4 minutes (1,701 s) for lint, elab, test on coverage builds, coverage, formal, the 30 mutants and the 7 probes | `.ci/run` |
 | lint, elab and test alone | about ten minutes | not measured alone. The three test suites took 8.1 minutes in the `.ci/run` above, on coverage builds, above the target | `make lint elab test` |
