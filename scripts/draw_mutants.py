@@ -12,15 +12,16 @@ ROOT = Path(__file__).resolve().parents[1]
 MUTANTS = ROOT / "dv" / "mutants"
 RANDOM_SOURCE = MUTANTS / "random_source.bin"
 
-# The decoder's units are folders of rtl/, the tracker's are files of rtl/track
+# The decoder's units are folders of rtl/, the tracker's are files of rtl/track. Each
+# table has its own id prefix, because the runner takes every table at once.
 BLOCKS = {
-    "decoder": (MUTANTS / "mutants.csv",
+    "decoder": ("m", MUTANTS / "mutants.csv",
                 ["regs", "ingest", "rrc", "sched", "mem", "vnp", "cnp", "synd", "common"]),
-    "track": (MUTANTS / "track_mutants.csv",
+    "track": ("t", MUTANTS / "track_mutants.csv",
               ["vy_track_sense", "vy_track_pipe", "vy_track_lookup", "vy_track_alarm",
                "vy_track_regs"]),
 }
-TABLE, UNITS = BLOCKS["decoder"]
+PREFIX, TABLE, UNITS = BLOCKS["decoder"]
 TRACK_TESTS = {
     "vy_track_sense": "track:mixed_tlc",
     "vy_track_pipe": "track:mixed_tlc",
@@ -566,8 +567,8 @@ def main():
     parser.add_argument("--rows", type=int, default=ROWS, help="live rows wanted in the table")
     parser.add_argument("--block", choices=sorted(BLOCKS), default="decoder")
     args = parser.parse_args()
-    global TABLE, UNITS
-    TABLE, UNITS = BLOCKS[args.block]
+    global PREFIX, TABLE, UNITS
+    PREFIX, TABLE, UNITS = BLOCKS[args.block]
 
     entries = eligible()
     if args.list:
@@ -648,7 +649,7 @@ def main():
         new_text = (indent + new_code.strip() + comment).rstrip()
         kind = kind_of(code)
         rows.append({
-            "id": f"m{next_id:02d}", "file": path.relative_to(ROOT).as_posix(), "line": number,
+            "id": f"{PREFIX}{next_id:02d}", "file": path.relative_to(ROOT).as_posix(), "line": number,
             "old": text.strip(), "new": new_text.strip(), "operator": operator, "kind": kind,
             "test": test_for(path, code, kind), "waiver": "",
         })

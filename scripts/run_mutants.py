@@ -22,6 +22,9 @@ PROBES = ROOT / "dv" / "mutants" / "probes.csv"
 # Every other table of the folder is a table of drawn mutants with the same columns
 TABLES = sorted(path for path in (ROOT / "dv" / "mutants").glob("*.csv") if path != PROBES)
 COPIED = ["rtl", "dv/tb", "dv/cnp_tb", "dv/formal", "dv/mutants/commit_tb"]
+# The tracker's runner builds the testbench itself and checks each trace with the model
+# of the source tree, so a tracker row only needs the mutated file list
+TRACK_RUNNER = Path("dv/track_tb/run_track.py")
 MAX_WAIVERS = 2
 
 sys.path.insert(0, str(ROOT / "dv"))
@@ -212,6 +215,8 @@ def bench_of(test):
         return ("ecn" if name.startswith("ecn_") else "cnp"), name
     if kind == "commit":
         return "commit", name
+    if kind == "track":
+        return "track", name
     raise ValueError(f"unknown test kind in '{test}'")
 
 
@@ -251,6 +256,37 @@ class Builder:
                    "--timescale", "1ns/1ps", "-Wno-fatal", "--top-module", top, "-Mdir",
                    f"obj_{bench}", "-o", top, "+incdir+rtl/common", *sources]
         return command, tree / f"obj_{bench}" / top
+
+    def track(self, source, tree, name, timeout, log):
+        """Builds the tracker testbench on the tree's RTL and runs one case. Returns
+        (status, detail, build seconds, test seconds) with status pass, fail, no build
+        or error."""
+        command = [sys.executable, str(source / TRACK_RUNNER), "--rtl", str(tree / "rtl" / "vy_track.f"),
+                   "--build", str(tree / "track_build" / name), "--jobs", "1", "--build-timeout",
+                   str(self.timeout), "--timeout", str(timeout), name]
+        with self.slots:
+            start = time.monotonic()
+            code, output = run(command, source, self.timeout + timeout, log, self.env)
+            seconds = time.monotonic() - start
+        built = re.search(r"^build: built in (\d+) s", output, re.M)
+        build_seconds = float(built.group(1)) if built else seconds
+        if code is None:
+            return "error", f"ran out of {self.timeout + timeout} s", build_seconds, 0.0
+        if not built:
+            build_log = tree / "track_build" / name / "build.log"
+            text = build_log.read_text(errors="replace") if build_log.is_file() else output
+            verilator_error = next((line for line in text.splitlines()
+                                    if line.startswith("%Error") and "Exiting due to" not in line), "")
+            if verilator_error:
+                return "no build", verilator_error.strip()[:200], build_seconds, 0.0
+            return "error", f"build failed: {log_tail(output, 1)[:200]}", build_seconds, 0.0
+        summary = next((line for line in output.splitlines() if line.startswith(("PASS ", "FAIL "))), "")
+        test_seconds = max(0.0, seconds - build_seconds)
+        if code == 0 and summary.startswith("PASS "):
+            return "pass", summary[:200], build_seconds, test_seconds
+        if summary.startswith("FAIL ") and "timed out" not in summary:
+            return "fail", summary[:200], build_seconds, test_seconds
+        return "error", (summary or f"exit {code}: {log_tail(output, 1)}")[:200], build_seconds, test_seconds
 
     def build(self, tree, bench):
         """Returns (binary, status, detail, seconds) with status ok, no build or error."""
@@ -525,11 +561,11 @@ def main():
     make_tree(source, base)
     pool = ThreadPoolExecutor(max(4, args.jobs + len(tests)))
     base_builds = {bench: pool.submit(builder.build, base, bench)
-                   for bench in sorted(tests, key=lambda bench: bench != "top")}
+                   for bench in sorted(tests, key=lambda bench: bench != "top") if bench != "track"}
     vector_jobs = {("top", name): pool.submit(top_vectors, source, build_dir, name, args.gen_timeout)
                    for name in sorted(tests.get("top", ()))}
     unit_jobs = {bench: pool.submit(unit_vectors, source, build_dir, bench, names, args.gen_timeout)
-                 for bench, names in tests.items() if bench != "top"}
+                 for bench, names in tests.items() if bench not in ("top", "track")}
 
     # Mutant builds start while the model is still writing the vectors
     def vectors_of(bench, name):
@@ -551,6 +587,11 @@ def main():
     printed, printed_lock = set(), threading.Lock()
 
     def base_test(bench, name):
+        if bench == "track":
+            outcome, detail, _, took = builder.track(source, base, name, 3600,
+                                                     build_dir / "logs" / f"base_track_{name}.log")
+            print(f"base track:{name}: {outcome} ({took:.0f} s) {detail}", flush=True)
+            return (took if outcome == "pass" else None), detail
         binary, detail = base_build(bench)
         item, problem = vectors_of(bench, name)
         if binary is None or item is None:
@@ -574,6 +615,16 @@ def main():
         problem = apply_fault(tree, file, number, row)
         if problem:
             return "not applied", problem, 0.0, 0.0
+        if bench == "track":
+            took, problem = reference[(bench, name)].result()
+            if took is None:
+                return "error", f"the unchanged tree fails {row['test']}: {problem}", 0.0, 0.0
+            outcome, detail, build_seconds, test_seconds = builder.track(
+                source, tree, name, int(max(600, 10 * took)), build_dir / "logs" / f"{row['id']}_{name}.log")
+            if not args.keep:
+                shutil.rmtree(tree, ignore_errors=True)
+            result = {"pass": "survived", "fail": "killed"}.get(outcome, outcome)
+            return result, detail, build_seconds, test_seconds
         # Mutant builds do not wait for the unchanged one. Every generated file includes
         # the model's root header, so the compiler cache cannot share their objects.
         binary, status, detail, build_seconds = builder.build(tree, bench)
