@@ -1,7 +1,8 @@
 // Derived profile tables of the scheduler, for all profile slots. The edge table
 // is kept twice because the issue and retire sequencers each read one entry per
-// cycle, and the column table has one bank per row so a retire reads every row of
-// a column at once. The commit engine is the only writer.
+// cycle. A column table word holds the entry of every row, so a retire reads the
+// whole column at once, and the commit engine writes one row's field of it under a
+// write mask. The commit engine is the only writer.
 module vy_sched_tables
   import vy_pkg::*;
 #(
@@ -98,31 +99,42 @@ module vy_sched_tables
   assign {iss_rlast_o, iss_rfirst_o, iss_rdata_o} = iss_rword;
   assign {ret_rlast_o, ret_rfirst_o, ret_rdata_o} = ret_rword;
 
-  // Column tables, bank r holds the entry of row r
-  logic [ColEntW-1:0] col_wword;
+  // Column table, one word per column with a field per row. A write stores the
+  // fields of the rows whose enable is set and leaves the others.
+  logic [ColEntW-1:0]              col_wword;
+  logic [MaxRows-1:0][ColEntW-1:0] col_wdata;
+  logic [MaxRows-1:0][ColEntW-1:0] col_wmask;
+  logic [MaxRows-1:0][ColEntW-1:0] col_rword;
 
   assign col_wword = {col_wvalid_i, col_wshift_i, col_wcoef_i};
+  assign col_wdata = {MaxRows{col_wword}};
 
-  for (genvar r = 0; r < MaxRows; r++) begin : g_col_bank
-    logic [ColEntW-1:0] rword;
+  always_comb begin
+    for (int unsigned r = 0; r < MaxRows; r++) begin
+      col_wmask[r] = {ColEntW{col_we_i[r]}};
+    end
+  end
 
-    vy_ram_1r1w #(
-      .Words(ColWords),
-      .Width(ColEntW)
-    ) u_col_ram (
-      .clk_i  (clk_i),
-      .we_i   (col_we_i[r]),
-      .waddr_i(col_waddr_i),
-      .wdata_i(col_wword),
-      .re_i   (col_re_i),
-      .raddr_i(col_raddr_i),
-      .rdata_o(rword)
-    );
+  vy_ram_1r1w #(
+    .Words    (ColWords),
+    .Width    (MaxRows * ColEntW),
+    .WriteMask(1'b1)
+  ) u_col_ram (
+    .clk_i  (clk_i),
+    .we_i   (|col_we_i),
+    .waddr_i(col_waddr_i),
+    .wdata_i(col_wdata),
+    .wmask_i(col_wmask),
+    .re_i   (col_re_i),
+    .raddr_i(col_raddr_i),
+    .rdata_o(col_rword)
+  );
 
-    assign col_rdata_o[r].valid = rword[ColEntW-1];
-    assign col_rdata_o[r].row   = RowW'(r);
-    assign col_rdata_o[r].shift = rword[SymW+:IdxW];
-    assign col_rdata_o[r].coef  = rword[SymW-1:0];
+  for (genvar r = 0; r < MaxRows; r++) begin : g_col_row
+    assign col_rdata_o[r].valid = col_rword[r][ColEntW-1];
+    assign col_rdata_o[r].row   = RowW'(unsigned'(r));
+    assign col_rdata_o[r].shift = col_rword[r][SymW+:IdxW];
+    assign col_rdata_o[r].coef  = col_rword[r][SymW-1:0];
   end
 
   // Row tables, kept in flops because every profile is read at decode start
