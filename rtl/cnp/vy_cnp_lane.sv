@@ -48,7 +48,7 @@ module vy_cnp_lane
   function automatic list_t scale(input list_t list, input gf_t coef);
     list_t result;
     result = list;
-    for (int k = 0; k < Nm; k++) begin
+    for (int unsigned k = 0; k < Nm; k++) begin
       result.sym[k] = vy_gf_pkg::gf_mul(list.sym[k], coef);
     end
     return result;
@@ -210,7 +210,7 @@ module vy_cnp_lane
     if (out_valid_i) begin
       out_q[0] <= scale(c2v, out_coef_i);
     end
-    for (int k = 1; k < OutStages; k++) begin
+    for (int unsigned k = 1; k < OutStages; k++) begin
       out_q[k] <= out_q[k-1];
     end
   end

@@ -38,8 +38,8 @@ module vy_ecn
   gf_t  [Nm-1:0][Nm-1:0] sym_q;
 
   always_comb begin
-    for (int i = 0; i < Nm; i++) begin
-      for (int j = 0; j < Nm; j++) begin
+    for (int unsigned i = 0; i < Nm; i++) begin
+      for (int unsigned j = 0; j < Nm; j++) begin
         logic [SumW-1:0] sum;
         sum = SumW'(a_llr[i]) + SumW'(b_llr[j]);
         sum_d[i][j] = sum[LlrW] ? llr_t'(LlrMax) : sum[LlrW-1:0];
@@ -59,17 +59,17 @@ module vy_ecn
   logic [GfSize-1:0]           present_q;
 
   always_comb begin
-    for (int s = 0; s < GfSize; s++) begin
+    for (int unsigned s = 0; s < GfSize; s++) begin
       logic [Nm-1:0][SumW-1:0] row_val;
       logic [Pairs-1:0][SumW-1:0] pair_min;
       logic [SumW-1:0] quad_min;
 
-      for (int i = 0; i < Nm; i++) begin
+      for (int unsigned i = 0; i < Nm; i++) begin
         logic hit;
         llr_t pick;
         hit  = 1'b0;
         pick = '0;
-        for (int j = 0; j < Nm; j++) begin
+        for (int unsigned j = 0; j < Nm; j++) begin
           if (sym_q[i][j] == gf_t'(s)) begin
             hit  = 1'b1;
             pick = pick | sum_q[i][j];
@@ -78,7 +78,7 @@ module vy_ecn
         row_val[i] = hit ? SumW'(pick) : Absent;
       end
 
-      for (int k = 0; k < Pairs; k++) begin
+      for (int unsigned k = 0; k < Pairs; k++) begin
         pair_min[k] = (row_val[2*k+1] < row_val[2*k]) ? row_val[2*k+1] : row_val[2*k];
       end
       quad_min = (pair_min[1] < pair_min[0]) ? pair_min[1] : pair_min[0];
@@ -87,7 +87,7 @@ module vy_ecn
   end
 
   always_ff @(posedge clk_i) begin
-    for (int s = 0; s < GfSize; s++) begin
+    for (int unsigned s = 0; s < GfSize; s++) begin
       merged_q[s]  <= merged_d[s][LlrW-1:0];
       present_q[s] <= !merged_d[s][LlrW];
     end
@@ -129,8 +129,8 @@ module vy_ecn
   function automatic logic distinct(input gf_t [Nm-1:0] sym);
     logic ok;
     ok = 1'b1;
-    for (int i = 0; i < Nm; i++) begin
-      for (int j = i + 1; j < Nm; j++) begin
+    for (int unsigned i = 0; i < Nm; i++) begin
+      for (int unsigned j = i + 1; j < Nm; j++) begin
         if (sym[i] == sym[j]) begin
           ok = 1'b0;
         end
@@ -142,7 +142,7 @@ module vy_ecn
   function automatic logic ordered(input gf_t [Nm-1:0] sym, input llr_t [Nm-1:0] llr);
     logic ok;
     ok = 1'b1;
-    for (int k = 1; k < Nm; k++) begin
+    for (int unsigned k = 1; k < Nm; k++) begin
       if (llr[k] < llr[k-1] || (llr[k] == llr[k-1] && sym[k] < sym[k-1])) begin
         ok = 1'b0;
       end
@@ -153,7 +153,7 @@ module vy_ecn
   function automatic int unsigned count_present(input logic [GfSize-1:0] present);
     int unsigned count;
     count = 0;
-    for (int s = 0; s < GfSize; s++) begin
+    for (int unsigned s = 0; s < GfSize; s++) begin
       count += 32'(present[s]);
     end
     return count;

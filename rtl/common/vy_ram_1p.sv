@@ -51,7 +51,7 @@ module vy_ram_1p #(
       for (genvar col = 0; col < TileCols; col++) begin : g_col
         fakeram_256x64 u_tile (
           .clk    (clk_i),
-          .ce_in  (en_i && row_sel == RowW'(row)),
+          .ce_in  (en_i && row_sel == RowW'(unsigned'(row))),
           .we_in  (we_i),
           .addr_in(TileAw'(addr_i)),
           .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),

@@ -67,10 +67,10 @@ module vy_ram_1r1w #(
         fakeregfile_128x64 u_tile (
           .rclk     (clk_i),
           .wclk     (clk_i),
-          .ren_in   (re_i && rrow == RowW'(row)),
+          .ren_in   (re_i && rrow == RowW'(unsigned'(row))),
           .raddr_in (TileAw'(raddr_i)),
           .rdata_out(tile_rdata[row][col*TileWidth+:TileWidth]),
-          .wen_in   (we_i && wrow == RowW'(row)),
+          .wen_in   (we_i && wrow == RowW'(unsigned'(row))),
           .waddr_in (TileAw'(waddr_i)),
           .wdata_in (wdata_pad[col*TileWidth+:TileWidth]),
           .wmask_in (wmask_pad[col*TileWidth+:TileWidth])

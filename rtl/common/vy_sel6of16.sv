@@ -33,8 +33,8 @@ module vy_sel6of16
 
   always_comb begin
     beats_d = '0;
-    for (int x = 0; x < Cands; x++) begin
-      for (int y = 0; y < Cands; y++) begin
+    for (int unsigned x = 0; x < Cands; x++) begin
+      for (int unsigned y = 0; y < Cands; y++) begin
         if (x < y) begin
           beats_d[x][y] = valid_i[x] && (!valid_i[y] || val_i[x] <= val_i[y]);
         end else if (x > y) begin
@@ -57,19 +57,19 @@ module vy_sel6of16
   logic [   Nm-1:0][    W-1:0] val_d;
 
   always_comb begin
-    for (int x = 0; x < Cands; x++) begin
+    for (int unsigned x = 0; x < Cands; x++) begin
       rank[x] = '0;
-      for (int y = 0; y < Cands; y++) begin
+      for (int unsigned y = 0; y < Cands; y++) begin
         rank[x] = rank[x] + RankW'(beats_q[y][x]);
       end
     end
   end
 
   always_comb begin
-    for (int k = 0; k < Nm; k++) begin
+    for (int unsigned k = 0; k < Nm; k++) begin
       sym_d[k] = '0;
       val_d[k] = '0;
-      for (int x = 0; x < Cands; x++) begin
+      for (int unsigned x = 0; x < Cands; x++) begin
         if (rank[x] == RankW'(k)) begin
           sym_d[k] = sym_d[k] | gf_t'(x);
           val_d[k] = val_d[k] | val_q[x];

@@ -374,7 +374,7 @@ module vy_ingest
   end
 
   always_comb begin
-    for (int k = 0; k < AxisW; k++) begin
+    for (int unsigned k = 0; k < AxisW; k++) begin
       cm_wdata[StrobeW*k+:StrobeW] = (cm_clear_q ? '0 : cm_rdata[StrobeW*k+:StrobeW]) +
           StrobeW'(cm_bits_q[k]);
     end
@@ -478,7 +478,7 @@ module vy_ingest
   // Region table of the read's step, sampled in the first conversion cycle
   always_ff @(posedge clk_i) begin
     if (conv_active_q && (conv_cnt_q == '0)) begin
-      for (int r = 0; r < Regions; r++) begin
+      for (int unsigned r = 0; r < Regions; r++) begin
         tbl_llr_t value;
         unique case (held_step_q)
           2'd0:    value = (r < 2) ? cfg_i.llr_step0[r%2] : '0;
@@ -530,7 +530,7 @@ module vy_ingest
   logic [WordBits-1:0][MagW-1:0] mag_q;
 
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < WordBits; i++) begin
+    for (int unsigned i = 0; i < WordBits; i++) begin
       logic [StrobeW-1:0] region;
       region = cm_rdata[StrobeW*(WordBits*tok_a_q.half+i)+:StrobeW];
       hd_q[i]  <= tbl_neg_q[region];
@@ -542,11 +542,11 @@ module vy_ingest
   logic [Lanes-1:0][GfSize-1:0][LlrW-1:0] cost_q;
 
   always_ff @(posedge clk_i) begin
-    for (int b = 0; b < Lanes; b++) begin
-      for (int x = 0; x < GfSize; x++) begin
+    for (int unsigned b = 0; b < Lanes; b++) begin
+      for (int unsigned x = 0; x < GfSize; x++) begin
         logic [CostW-1:0] sum;
         sum = '0;
-        for (int i = 0; i < SymW; i++) begin
+        for (int unsigned i = 0; i < SymW; i++) begin
           if (x[i] != hd_q[SymW*b+i]) begin
             sum = sum + CostW'(mag_q[SymW*b+i]);
           end
@@ -575,7 +575,7 @@ module vy_ingest
 
     always_comb begin
       chw_data_o[b].sym = sel_sym;
-      for (int k = 1; k < Nm; k++) begin
+      for (int unsigned k = 1; k < Nm; k++) begin
         chw_data_o[b].llr[k] = sel_val[k];
       end
     end

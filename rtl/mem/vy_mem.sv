@@ -52,7 +52,7 @@ module vy_mem
   function automatic bank_words_t window_words(logic [ColW-1:0] col, logic [IdxW-1:0] win);
     bank_words_t words;
     logic [QuarterW-1:0] quarter;
-    for (int b = 0; b < Lanes; b++) begin
+    for (int unsigned b = 0; b < Lanes; b++) begin
       quarter  = win[IdxW-1:ShiftW] + QuarterW'(ShiftW'(b) < win[ShiftW-1:0]);
       words[b] = {col, quarter};
     end
@@ -79,7 +79,7 @@ module vy_mem
       read_edge_q[0] <= iss_i;
       read_words_q   <= window_words(iss_i.col, iss_i.win);
     end
-    for (int i = 1; i < LatRead; i++) begin
+    for (int unsigned i = 1; i < LatRead; i++) begin
       if (read_valid_q[i-1]) begin
         read_edge_q[i] <= read_edge_q[i-1];
       end
@@ -107,7 +107,7 @@ module vy_mem
       c2v_addr_q[0] <= ret_i.c2v_addr;
       c2v_data_q[0] <= c2v_new_i;
     end
-    for (int i = 1; i < WriteDelay; i++) begin
+    for (int unsigned i = 1; i < WriteDelay; i++) begin
       if (c2v_valid_q[i-1]) begin
         c2v_addr_q[i] <= c2v_addr_q[i-1];
         c2v_data_q[i] <= c2v_data_q[i-1];
@@ -186,8 +186,8 @@ module vy_mem
   list_t [Pages-1:0][Lanes-1:0] ch_rdata;
 
   for (genvar p = 0; p < Pages; p++) begin : g_page
-    assign ch_read[p]  = read_valid_q[0] && (read_edge_q[0].cpage == 1'(p));
-    assign ch_write[p] = chw_valid_i && (chw_page_i == 1'(p));
+    assign ch_read[p]  = read_valid_q[0] && (read_edge_q[0].cpage == 1'(unsigned'(p)));
+    assign ch_write[p] = chw_valid_i && (chw_page_i == 1'(unsigned'(p)));
 
     for (genvar b = 0; b < Lanes; b++) begin : g_bank
       vy_ram_1p #(
@@ -228,7 +228,7 @@ module vy_mem
   logic [Lanes-1:0][LaneWordW-1:0] lane_word;
 
   always_comb begin
-    for (int b = 0; b < Lanes; b++) begin
+    for (int unsigned b = 0; b < Lanes; b++) begin
       bank_word[b] = {post_rdata[b], ch_rdata[read_edge_q[1].cpage][b]};
     end
   end
@@ -255,7 +255,7 @@ module vy_mem
   end
 
   always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
       rd_post_o[lane] = lane_word[lane][LaneWordW-1:ListW];
       rd_ch_o[lane]   = lane_word[lane][ListW-1:0];
     end

@@ -96,7 +96,7 @@ module vy_regs_file
   function automatic logic [AxilDw-1:0] pack_llr(input tbl_llr_t [3:0] llr);
     logic [AxilDw-1:0] word;
     word = '0;
-    for (int k = 0; k < 4; k++) begin
+    for (int unsigned k = 0; k < 4; k++) begin
       word[ByteW*k+:TblW] = llr[k];
     end
     return word;
@@ -165,7 +165,7 @@ module vy_regs_file
       RegIrqEnable: rd_word = AxilDw'(irq_enable_q);
       RegGamma: rd_word = {18'd0, gamma_c2v_q, 2'd0, gamma_ch_q};
       RegIterMax: begin
-        for (int s = 0; s < IterSteps; s++) begin
+        for (int unsigned s = 0; s < IterSteps; s++) begin
           rd_word[ByteW*s+:IterW] = iter_max_q[s];
         end
       end
@@ -262,44 +262,44 @@ module vy_regs_file
           gamma_c2v_q <= wr_data_i[13:8];
         end
         RegIterMax: begin
-          for (int s = 0; s < IterSteps; s++) begin
+          for (int unsigned s = 0; s < IterSteps; s++) begin
             iter_max_q[s] <= wr_data_i[ByteW*s+:IterW];
           end
         end
         RegReadTimeout: read_timeout_q <= wr_data_i;
         RegWaitLimit: wait_limit_q <= wr_data_i;
         RegOfsStep1: begin
-          for (int k = 0; k < Step1Strobes; k++) begin
+          for (int unsigned k = 0; k < Step1Strobes; k++) begin
             ofs_step1_q[k] <= wr_data_i[ByteW*k+:OfsW];
           end
         end
         RegOfsStep2Lo: begin
-          for (int k = 0; k < 4; k++) begin
+          for (int unsigned k = 0; k < 4; k++) begin
             ofs_step2_q[k] <= wr_data_i[ByteW*k+:OfsW];
           end
         end
         RegOfsStep2Hi: begin
-          for (int k = 0; k < 3; k++) begin
+          for (int unsigned k = 0; k < 3; k++) begin
             ofs_step2_q[4+k] <= wr_data_i[ByteW*k+:OfsW];
           end
         end
         RegLlrStep0: begin
-          for (int k = 0; k < 2; k++) begin
+          for (int unsigned k = 0; k < 2; k++) begin
             llr_step0_q[k] <= wr_data_i[ByteW*k+:TblW];
           end
         end
         RegLlrStep1: begin
-          for (int k = 0; k < 4; k++) begin
+          for (int unsigned k = 0; k < 4; k++) begin
             llr_step1_q[k] <= wr_data_i[ByteW*k+:TblW];
           end
         end
         RegLlrStep2Lo: begin
-          for (int k = 0; k < 4; k++) begin
+          for (int unsigned k = 0; k < 4; k++) begin
             llr_step2_q[k] <= wr_data_i[ByteW*k+:TblW];
           end
         end
         RegLlrStep2Hi: begin
-          for (int k = 0; k < 4; k++) begin
+          for (int unsigned k = 0; k < 4; k++) begin
             llr_step2_q[4+k] <= wr_data_i[ByteW*k+:TblW];
           end
         end
@@ -348,7 +348,7 @@ module vy_regs_file
     if (!rst_ni) begin
       cnt_q <= '0;
     end else begin
-      for (int c = 0; c < NumCounters; c++) begin
+      for (int unsigned c = 0; c < NumCounters; c++) begin
         if (cnt_event[c] && (cnt_q[c] != '1)) begin
           cnt_q[c] <= cnt_q[c] + 1'b1;
         end
@@ -404,7 +404,7 @@ module vy_regs_file
     if (!rst_ni) begin
       prof_live_q <= '0;
     end else begin
-      for (int p = 0; p < NumProfiles; p++) begin
+      for (int unsigned p = 0; p < NumProfiles; p++) begin
         if ((job_create_i && (job_create_prof_i == ProfW'(p))) &&
             !(job_release_i && (job_release_prof_i == ProfW'(p)))) begin
           prof_live_q[p] <= prof_live_q[p] + 1'b1;

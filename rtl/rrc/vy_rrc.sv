@@ -145,7 +145,7 @@ module vy_rrc
   logic [TagW-1:0] expire_tag;
 
   always_comb begin
-    for (int t = 0; t < Tags; t++) begin
+    for (int unsigned t = 0; t < Tags; t++) begin
       expired[t] = ((state_q[t] == JobWait) || (state_q[t] == JobLoad)) &&
           (((cfg_i.wait_limit != '0) && (wait_timer_q[t] >= cfg_i.wait_limit)) ||
            ((step_q[t] != '0) && (cfg_i.read_timeout != '0) &&
@@ -153,8 +153,8 @@ module vy_rrc
     end
     expire_valid = 1'b0;
     expire_tag   = '0;
-    for (int t = Tags - 1; t >= 0; t--) begin
-      if (expired[t]) begin
+    for (int unsigned t = 0; t < Tags; t++) begin
+      if (expired[t] && !expire_valid) begin
         expire_valid = 1'b1;
         expire_tag   = TagW'(t);
       end
@@ -238,7 +238,7 @@ module vy_rrc
     job_release_o      = 1'b0;
     job_release_prof_o = '0;
 
-    for (int t = 0; t < Tags; t++) begin
+    for (int unsigned t = 0; t < Tags; t++) begin
       logic       ended;
       outcome_e   end_outcome;
       logic       restart;
@@ -411,7 +411,7 @@ module vy_rrc
 
     // A request joins the queue once nothing of its tag is outstanding, waits at the
     // port or sits cancelled in the FIFO
-    for (int t = 0; t < Tags; t++) begin
+    for (int unsigned t = 0; t < Tags; t++) begin
       req_join_d[t] = req_pend_d[t] && !req_live_d[t] && !out_d[t] &&
           !(req_valid_q && (req_q.tag == TagW'(t))) &&
           !(req_in_q[t] && !(req_pop && (req_tag == TagW'(t)))) && !req_join_q[t];
@@ -435,7 +435,7 @@ module vy_rrc
       req_d.step  = step_d[req_tag];
       req_d.epoch = cfg_i.epoch;
       if (step_d[req_tag] == StepW'(1)) begin
-        for (int k = 0; k < Step1Strobes; k++) begin
+        for (int unsigned k = 0; k < Step1Strobes; k++) begin
           req_d.offset[k] = cfg_i.ofs_step1[k];
         end
       end else begin
@@ -506,7 +506,7 @@ module vy_rrc
 
   // Outputs
   always_comb begin
-    for (int t = 0; t < Tags; t++) begin
+    for (int unsigned t = 0; t < Tags; t++) begin
       job_live_o[t]   = (state_q[t] != JobFree);
       job_expect_o[t] = (state_q[t] == JobWait) && sent_q[t];
     end
@@ -518,7 +518,7 @@ module vy_rrc
 
   // Marks as the end decision sees them, with an abort that arrives in its cycle
   always_comb begin
-    for (int t = 0; t < Tags; t++) begin
+    for (int unsigned t = 0; t < Tags; t++) begin
       abort_now_o[t] = mark_q[t] || (abort_valid_i && (abort_all_i || (abort_tag_i == TagW'(t))));
     end
   end
@@ -611,7 +611,7 @@ module vy_rrc
   logic [Tags-1:0] req_queue_ok;
 
   always_comb begin
-    for (int t = 0; t < Tags; t++) begin
+    for (int unsigned t = 0; t < Tags; t++) begin
       req_waiting[t] = req_pend_q[t] && !out_q[t] && !(req_valid_q && (req_q.tag == TagW'(t)));
       req_queue_ok[t] = (!req_live_q[t] || (req_waiting[t] && (req_join_q[t] != req_in_q[t]))) &&
           (!req_pend_q[t] || ((state_q[t] == JobWait) && !sent_q[t])) &&
@@ -650,7 +650,7 @@ module vy_rrc
   end
 
   always_comb begin
-    for (int t = 0; t < Tags; t++) begin
+    for (int unsigned t = 0; t < Tags; t++) begin
       port_out_ok[t] = (port_out_q[t] == out_q[t]) &&
           (!port_out_q[t] || (port_epoch_q[t] == out_epoch_q[t]));
     end
@@ -671,14 +671,14 @@ module vy_rrc
     if (!rst_ni) begin
       req_wait_q <= '0;
     end else begin
-      for (int t = 0; t < Tags; t++) begin
+      for (int unsigned t = 0; t < Tags; t++) begin
         req_wait_q[t] <= (req_live_q[t] && rd_req_ready_i) ? req_wait_q[t] + 1'b1 : '0;
       end
     end
   end
 
   always_comb begin
-    for (int t = 0; t < Tags; t++) begin
+    for (int unsigned t = 0; t < Tags; t++) begin
       req_wait_ok[t] = !req_live_q[t] ||
           (req_join_q[t] && (req_wait_q[t] == '0)) ||
           (req_in_q[t] && (32'(req_wait_q[t]) + 32'(u_req_fifo.position[t]) <= Tags));
@@ -712,7 +712,7 @@ module vy_rrc
   // Holder of the data of every job, from the events at the ports
   always_comb begin
     holder_d = holder_q;
-    for (int t = 0; t < Tags; t++) begin
+    for (int unsigned t = 0; t < Tags; t++) begin
       if (ingest_ev_i.tag == TagW'(t)) begin
         if (ingest_ev_i.create) begin
           holder_d[t] = (ingest_ev_i.bad_profile || ingest_ev_i.input_error) ? HolderNone :
@@ -755,7 +755,7 @@ module vy_rrc
       holder_q      <= {Tags{HolderNone}};
     end else begin
       holder_q <= holder_d;
-      for (int t = 0; t < Tags; t++) begin
+      for (int unsigned t = 0; t < Tags; t++) begin
         if (ingest_ev_i.create && (ingest_ev_i.tag == TagW'(t))) begin
           port_live_q[t] <= 1'b1;
         end
@@ -779,7 +779,7 @@ module vy_rrc
   end
 
   always_comb begin
-    for (int t = 0; t < Tags; t++) begin
+    for (int unsigned t = 0; t < Tags; t++) begin
       logic    creating;
       logic    ended;
       int      stages;

@@ -36,7 +36,7 @@ module vy_rrc_fifo
   logic [FillW-1:0]            pushes;
 
   always_comb begin
-    for (int t = 0; t < Tags; t++) begin
+    for (int unsigned t = 0; t < Tags; t++) begin
       rank[t] = FillW'($countones(push_i & ((Tags'(1) << t) - Tags'(1))));
     end
     pushes = FillW'($countones(push_i));
@@ -47,12 +47,12 @@ module vy_rrc_fifo
   logic [Tags-1:0][TagW-1:0] write_tag;
 
   always_comb begin
-    for (int s = 0; s < Tags; s++) begin
+    for (int unsigned s = 0; s < Tags; s++) begin
       logic [PtrW-1:0] offset;
       offset       = PtrW'(s) - tail_q;
       write[s]     = 1'b0;
       write_tag[s] = '0;
-      for (int t = 0; t < Tags; t++) begin
+      for (int unsigned t = 0; t < Tags; t++) begin
         if (push_i[t] && (rank[t] == FillW'(offset))) begin
           write[s]     = 1'b1;
           write_tag[s] = TagW'(t);
@@ -91,7 +91,7 @@ module vy_rrc_fifo
   end
 
   always_ff @(posedge clk_i) begin
-    for (int s = 0; s < Tags; s++) begin
+    for (int unsigned s = 0; s < Tags; s++) begin
       if (write[s]) begin
         slot_q[s] <= write_tag[s];
       end
@@ -116,18 +116,18 @@ module vy_rrc_fifo
   always_comb begin
     position    = '0;
     position_ok = '1;
-    for (int s = 0; s < Tags; s++) begin
+    for (int unsigned s = 0; s < Tags; s++) begin
       logic [PtrW-1:0] offset;
       offset       = PtrW'(s) - head_q;
       slot_used[s] = (FillW'(offset) < fill_q);
     end
-    for (int s = 0; s < Tags; s++) begin
+    for (int unsigned s = 0; s < Tags; s++) begin
       if (slot_used[s]) begin
         position[slot_q[s]] = PtrW'(s) - head_q;
         if (!held_q[slot_q[s]] || 32'(slot_q[s]) >= Tags) begin
           position_ok[s] = 1'b0;
         end
-        for (int u = 0; u < Tags; u++) begin
+        for (int unsigned u = 0; u < Tags; u++) begin
           if (u != s && slot_used[u] && slot_q[u] == slot_q[s]) begin
             position_ok[s] = 1'b0;
           end
@@ -144,29 +144,29 @@ module vy_rrc_fifo
   always_comb begin
     older_d = older_q;
     if (pop_i) begin
-      for (int t = 0; t < Tags; t++) begin
+      for (int unsigned t = 0; t < Tags; t++) begin
         older_d[head_o][t] = 1'b0;
         older_d[t][head_o] = 1'b0;
       end
     end
-    for (int b = 0; b < Tags; b++) begin
+    for (int unsigned b = 0; b < Tags; b++) begin
       if (push_i[b]) begin
-        for (int a = 0; a < Tags; a++) begin
+        for (int unsigned a = 0; a < Tags; a++) begin
           older_d[b][a] = 1'b0;
           older_d[a][b] = held_d[a] && !push_i[a];
         end
       end
     end
-    for (int a = 0; a < Tags; a++) begin
-      for (int b = a + 1; b < Tags; b++) begin
+    for (int unsigned a = 0; a < Tags; a++) begin
+      for (int unsigned b = a + 1; b < Tags; b++) begin
         if (push_i[a] && push_i[b]) begin
           older_d[a][b] = 1'b1;
         end
       end
     end
-    for (int a = 0; a < Tags; a++) begin
+    for (int unsigned a = 0; a < Tags; a++) begin
       older_ok[a] = 1'b1;
-      for (int b = 0; b < Tags; b++) begin
+      for (int unsigned b = 0; b < Tags; b++) begin
         if (held_q[a] && held_q[b] && (a != b) &&
             (older_q[a][b] != (position[a] < position[b]))) begin
           older_ok[a] = 1'b0;
@@ -194,7 +194,7 @@ module vy_rrc_fifo
     if (!rst_ni) begin
       popped_q <= '0;
     end else begin
-      for (int t = 0; t < Tags; t++) begin
+      for (int unsigned t = 0; t < Tags; t++) begin
         if (held_d[t] && held_q[t] && pop_i) begin
           popped_q[t] <= popped_q[t] + 1'b1;
         end else begin
@@ -205,7 +205,7 @@ module vy_rrc_fifo
   end
 
   always_comb begin
-    for (int t = 0; t < Tags; t++) begin
+    for (int unsigned t = 0; t < Tags; t++) begin
       popped_ok[t] = !held_q[t] || (32'(popped_q[t]) + 32'(position[t]) <= Tags - 1);
     end
   end

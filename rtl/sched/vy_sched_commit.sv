@@ -95,7 +95,7 @@ module vy_sched_commit
   always_comb begin
     rows_bad = rows_q < RowCntW'(MinRows) || rows_q > RowCntW'(MaxRows);
     deg_bad  = 1'b0;
-    for (int r = 0; r < MaxRows; r++) begin
+    for (int unsigned r = 0; r < MaxRows; r++) begin
       if (RowCntW'(r) < rows_q && (deg_q[r] < EdgeW'(MinDeg) || deg_q[r] > EdgeW'(MaxDeg))) begin
         deg_bad = 1'b1;
       end
@@ -187,7 +187,7 @@ module vy_sched_commit
   assign col_ok = ent_q.col < ColW'(NumCols);
 
   always_comb begin
-    for (int r = 0; r < MaxRows; r++) begin
+    for (int unsigned r = 0; r < MaxRows; r++) begin
       col_rows[r] = col_ok && pos_valid_q[r][ent_q.col];
     end
   end
@@ -213,7 +213,7 @@ module vy_sched_commit
       end
 
       // Smallest e_q + e_r over the columns shared with every earlier row
-      for (int q = 0; q < MaxRows; q++) begin
+      for (int unsigned q = 0; q < MaxRows; q++) begin
         if (RowW'(q) < ent_row_q && col_rows[q]) begin
           if (SumW'(pos_edge_q[q][ent_q.col]) + SumW'(ent_edge_q) < min_sum_q[q][ent_row_q]) begin
             min_sum_q[q][ent_row_q] <= SumW'(pos_edge_q[q][ent_q.col]) + SumW'(ent_edge_q);
@@ -231,10 +231,10 @@ module vy_sched_commit
 
   always_comb begin
     col_unused = 1'b0;
-    for (int c = 0; c < NumCols; c++) begin
+    for (int unsigned c = 0; c < NumCols; c++) begin
       logic used;
       used = 1'b0;
-      for (int r = 0; r < MaxRows; r++) begin
+      for (int unsigned r = 0; r < MaxRows; r++) begin
         used = used | pos_valid_q[r][c];
       end
       if (!used) begin
@@ -264,7 +264,7 @@ module vy_sched_commit
   always_comb begin
     first_touch = 1'b1;
     last_touch  = 1'b1;
-    for (int q = 0; q < MaxRows; q++) begin
+    for (int unsigned q = 0; q < MaxRows; q++) begin
       if (col_rows[q] && RowW'(q) < ent_row_q) begin
         first_touch = 1'b0;
       end

@@ -56,7 +56,7 @@ module vy_sched_ctrl
   logic                    end_fire;
 
   always_comb begin
-    for (int i = 0; i < QueueDepth; i++) begin
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
       queue_abort[i] = queue_valid_q[i] && abort_mark_i[queue_q[i].tag];
     end
   end
@@ -74,7 +74,7 @@ module vy_sched_ctrl
     queue_d       = queue_q;
     queue_valid_d = '0;
     fill          = 0;
-    for (int i = 0; i < QueueDepth; i++) begin
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
       if (queue_valid_q[i] && !drop[i] && !(i == 0 && start)) begin
         queue_d[fill]       = queue_q[i];
         queue_valid_d[fill] = 1'b1;

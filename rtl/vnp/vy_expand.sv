@@ -19,12 +19,12 @@ module vy_expand
 
   // Symbols are distinct, so at most one entry matches and the LLRs can be ORed
   always_comb begin
-    for (int x = 0; x < GfSize; x++) begin
+    for (int unsigned x = 0; x < GfSize; x++) begin
       logic hit;
       llr_t value;
       hit   = (list_i.sym[0] == gf_t'(x));
       value = '0;
-      for (int k = 1; k < Nm; k++) begin
+      for (int unsigned k = 1; k < Nm; k++) begin
         if (list_i.sym[k] == gf_t'(x)) begin
           hit   = 1'b1;
           value = value | list_i.llr[k];

@@ -52,7 +52,7 @@ module vy_vnp
     if (rd_valid_i) begin
       v2c_edge_q[0] <= rd_edge_i;
     end
-    for (int i = 1; i < LatV2c; i++) begin
+    for (int unsigned i = 1; i < LatV2c; i++) begin
       if (v2c_valid_q[i-1]) begin
         v2c_edge_q[i] <= v2c_edge_q[i-1];
       end
@@ -81,7 +81,7 @@ module vy_vnp
     if (ret_valid_i) begin
       upd_edge_q[0] <= ret_i;
     end
-    for (int i = 1; i < LatUpd; i++) begin
+    for (int unsigned i = 1; i < LatUpd; i++) begin
       if (upd_valid_q[i-1]) begin
         upd_edge_q[i] <= upd_edge_q[i-1];
       end

@@ -65,8 +65,8 @@ module vy_vnp_lane
   function automatic logic distinct(gf_t [Nm-1:0] sym);
     logic ok;
     ok = 1'b1;
-    for (int i = 0; i < Nm; i++) begin
-      for (int j = i + 1; j < Nm; j++) begin
+    for (int unsigned i = 0; i < Nm; i++) begin
+      for (int unsigned j = i + 1; j < Nm; j++) begin
         ok = ok && (sym[i] != sym[j]);
       end
     end
@@ -107,7 +107,7 @@ module vy_vnp_lane
   );
 
   always_comb begin
-    for (int x = 0; x < GfSize; x++) begin
+    for (int unsigned x = 0; x < GfSize; x++) begin
       prior_d[x] = rd_use_ch_i ? post_t'(ch_vec[x]) : rd_post_i[x];
       old_d[x]   = rd_no_c2v_i ? '0 : c2v_vec[x];
     end
@@ -119,7 +119,7 @@ module vy_vnp_lane
   sumvec_t diff_q;
 
   always_comb begin
-    for (int x = 0; x < GfSize; x++) begin
+    for (int unsigned x = 0; x < GfSize; x++) begin
       old_inv[x] = ~old_q[x];
       diff_d[x]  = sum_t'(prior_q[x]) + sum_t'(old_inv[x]);
     end
@@ -134,7 +134,7 @@ module vy_vnp_lane
   sum_t                diff_min_q;
 
   always_comb begin
-    for (int j = 0; j < Quads; j++) begin
+    for (int unsigned j = 0; j < Quads; j++) begin
       diff_quad_min_d[j] = min4(diff_q[QuadSize*j], diff_q[QuadSize*j+1], diff_q[QuadSize*j+2],
                                 diff_q[QuadSize*j+3]);
     end
@@ -147,7 +147,7 @@ module vy_vnp_lane
   postvec_t v2c_full_q;
 
   always_comb begin
-    for (int x = 0; x < GfSize; x++) begin
+    for (int unsigned x = 0; x < GfSize; x++) begin
       v2c_full_d[x] = saturate(diff_norm_q[x] - diff_min_q);
     end
   end
@@ -203,7 +203,7 @@ module vy_vnp_lane
   // Saturating at 63 after the selector keeps the 7-bit order of the selection
   always_comb begin
     v2c_o.sym = sel_sym;
-    for (int k = 1; k < Nm; k++) begin
+    for (int unsigned k = 1; k < Nm; k++) begin
       v2c_o.llr[k] = sel_val[k][PostW-1] ? llr_t'(LlrMax) : sel_val[k][LlrW-1:0];
     end
   end
@@ -259,7 +259,7 @@ module vy_vnp_lane
   sumvec_t sum_q;
 
   always_comb begin
-    for (int x = 0; x < GfSize; x++) begin
+    for (int unsigned x = 0; x < GfSize; x++) begin
       sum_d[x] = sum_t'(hold_rdata[x]) + sum_t'(new_q[x]);
     end
   end
@@ -273,7 +273,7 @@ module vy_vnp_lane
   sum_t                sum_min_q;
 
   always_comb begin
-    for (int j = 0; j < Quads; j++) begin
+    for (int unsigned j = 0; j < Quads; j++) begin
       sum_quad_min_d[j] =
           min4(sum_q[QuadSize*j], sum_q[QuadSize*j+1], sum_q[QuadSize*j+2], sum_q[QuadSize*j+3]);
     end
@@ -285,10 +285,13 @@ module vy_vnp_lane
   gf_t      dec_d;
 
   always_comb begin
+    logic found;
+    found = 1'b0;
     dec_d = '0;
-    for (int x = GfSize - 1; x >= 0; x--) begin
+    for (int unsigned x = 0; x < GfSize; x++) begin
       post_d[x] = saturate(sum_norm_q[x] - sum_min_q);
-      if (sum_norm_q[x] == sum_min_q) begin
+      if (sum_norm_q[x] == sum_min_q && !found) begin
+        found = 1'b1;
         dec_d = gf_t'(x);
       end
     end
