@@ -52,6 +52,14 @@ c2v_addr          ``4 (18 layer + e) + grp``, the lane-local C2V word
 ``ret_rows`` comes with every retire event whose ``last_touch`` is set. It lists every
 row that holds the column with its shift and coefficient, for the syndrome.
 
+``vy_sched_tables`` reads ``ret_rows`` from its column table, one word per profile
+and column (144 words) with an 11-bit field per base row: a valid bit, the shift and
+the coefficient. The table is one ``vy_ram_1r1w`` with a write mask, so a retire reads
+all eight rows of a column in one access. At a commit, the engine first clears the
+profile's 36 words with every field enabled, then writes each entry into its own
+row's field and leaves the other rows as they are. For example, the entry of row 2
+in column 17 of profile 1 enables bits 22 to 32 of word 53.
+
 Pipeline offsets
 ----------------
 
@@ -216,3 +224,46 @@ and the hold ends with the read.
 Each event input is counted in its own cycle. Every counted event source signals at
 most one event per cycle, and ``vy_rrc`` ends timed-out jobs one per cycle, so two
 timer expiries in one cycle are counted in consecutive cycles.
+
+Flop arrays
+-----------
+
+Storage goes through the RAM wrappers of ``rtl/common``, which build every array over
+4,096 bits from ASAP7 register-file or RAM macros. The arrays of flops over 1,024 bits
+that remain are listed below, per instance. No array inside ``vy_cnp_lane`` or
+``vy_vnp_lane`` reaches 1,024 bits in one lane.
+
+================================  ===============  ======  ==============================================
+array                             module           bits    why it is not a RAM
+================================  ===============  ======  ==============================================
+``g_copy[p].g_col[c].column_q``   vy_synd_dec      17,408  Two decision copies of 34 columns of 64
+                                                           symbols. ``copy_o`` hands a whole copy to
+                                                           the output buffer in one cycle.
+``g_ch_col[c].column_q``          vy_synd_dec      9,216   Channel hard decisions of 36 columns. A write
+                                                           stores the 16 symbols of a window under a
+                                                           mask and a read takes one column, so it
+                                                           would fit a masked RAM of 36 x 256 bits, but
+                                                           it has not been moved.
+``obuf_q``                        vy_synd_out      8,704   Output buffer of 68 beats of 128 bits, loaded
+                                                           whole from a decision copy in one cycle.
+``c2v_data_q``                    vy_mem           6,048   C2V write delay line of 7 stages of 16 lists,
+                                                           which shifts every cycle.
+``acc_q``                         vy_synd_acc      4,096   Two sets of 8 x 64 syndrome checks. The zero
+                                                           test reads every check each cycle, and a
+                                                           squash clears a set in one cycle.
+``coarse_q``, ``data_o``          vy_rotate        2,656   Stage registers of the read rotator, 16 lanes
+                                                           of 166 bits each, loaded whole every cycle.
+``coarse_q``, ``data_o``          vy_rotate        1,792   The same in the write rotator, 16 lanes of
+                                                           112 bits each.
+``cost_q``                        vy_ingest        1,536   Stage register of 16 lanes of 16 costs, which
+                                                           feeds the sixteen selectors in parallel.
+``pos_edge_q``                    vy_sched_commit  1,440   Edge position of every row and column. The
+                                                           scan reads all eight rows of a column in the
+                                                           cycle after the previous write, and the array
+                                                           is under the 4,096 bits at which the wrapper
+                                                           would use a macro.
+================================  ===============  ======  ==============================================
+
+The timers of ``vy_rrc`` (``read_timer_q`` and ``wait_timer_q``, 32 tags of 32 bits)
+are exactly 1,024 bits each. Every tag's timer counts in every cycle, so they stay in
+flops.
