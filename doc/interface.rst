@@ -64,9 +64,10 @@ in which it is 1.
 
 A step-0 page whose tag has no live job creates the job, from its first beat, with
 the page's profile and last step. Pages of step 1 and 2 are accepted only for a job
-whose read of that step has been requested and not yet received. Pages whose epoch
-differs from ``CTRL.epoch`` are dropped and counted. Dropped pages are drained, that
-is, every beat is accepted and discarded.
+whose read of that step has been requested and not yet received. A page whose epoch
+differs from ``CTRL.epoch`` in the cycle in which the block takes its first beat is
+dropped and counted. Dropped pages are drained, that is, every beat is accepted and
+discarded.
 
 Every accepted beat goes into an input register, and the block takes it from there
 in the next cycle at the earliest. Everything this document says of a beat (job
@@ -128,7 +129,8 @@ bits     field        meaning
 =======  ===========  ======================================================
 4:0      tag          job tag
 6:5      step         requested step, 1 or 2
-10:7     epoch        ``CTRL.epoch``
+10:7     epoch        ``CTRL.epoch`` in the cycle before the request is first
+                      presented
 66:11    offset       strobe offset k in bits 11+8k to 18+8k, unused ones zero
 =======  ===========  ======================================================
 
@@ -148,8 +150,26 @@ input register (see "Event cycles"), and the response only closes the request. A
 error response in the cycle in which the read completes counts as one after the
 read is complete. A request stays outstanding until its response arrives, even when its job
 has ended, and the next request for the same tag is held back until then. Responses
-for a tag with no outstanding request, or with another epoch, are dropped and
-counted. ``rd_rsp_ready_o`` is high whenever the block is out of reset.
+for a tag with no outstanding request, or with an epoch other than that of the
+tag's outstanding request, are dropped and counted. ``rd_rsp_ready_o`` is high whenever
+the block is out of reset.
+
+Epoch change without a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request keeps the epoch it was presented with, and the block never compares that
+epoch with ``CTRL.epoch`` again. Only a response carrying the request's own epoch closes
+it, even after firmware has written a new ``CTRL.epoch``. A response with the new epoch
+is dropped and counted in ``CNT_RSP_DROP``, and the request stays outstanding. Pages
+are checked against ``CTRL.epoch`` alone, whatever epoch the request carried. The
+pages of the old epoch that answer the request are therefore dropped and counted,
+and the job keeps waiting for its read. Pages of the new epoch are taken as that read.
+
+For example, tag 5 has a step-1 request of epoch 6 outstanding when firmware writes
+epoch 7. Step-1 pages with epoch 6 are dropped, and the job ends when its timer
+expires unless pages with epoch 7 arrive first and complete the read. Either way, a
+response with epoch 6 closes the request and lets the next request of tag 5 be
+queued, while a response with epoch 7 is dropped.
 
 Request order
 ~~~~~~~~~~~~~
@@ -201,7 +221,10 @@ A page that starts while another read is still incomplete ends that read's job w
 INPUT_ERROR, and is then treated as the first page of a read of its own. A wrong
 page length ends the job at the TLAST that shows it.
 
-Abort. Writing ``ABORT`` marks a job. A job that waits for a read ends at once. A job
+Abort. Writing ``ABORT`` marks the job of the given tag, or every job. The mark
+reaches each such job that is live in the cycle in which the mark is set, including
+a job created in that cycle. A job that ends in its creation cycle (BAD_PROFILE or
+INPUT_ERROR) keeps its outcome. A job that waits for a read ends at once. A job
 whose read is loading or converting, or whose page waits for the core, ends once its
 data is discarded, which happens in the cycle after the mark is set. A channel page
 that such a job holds is free again in that cycle, so a read that waits for a page
@@ -374,6 +397,7 @@ register write executed                  the cycle after its acceptance, as abov
                                          or with the read it waits for (a profile
                                          write is refused or takes effect then)
 abort mark set                           the cycle after the ``ABORT`` write is executed
+new ``CTRL.epoch`` in use                the cycle after the ``CTRL`` write is executed
 read timer start                         the cycle after the end decision that queues
                                          the request, and for the ``WAIT_LIMIT`` of a
                                          step-0 read the cycle after job creation
@@ -413,6 +437,8 @@ abort and the decode's end decision in the same cycle    end decision first when
                                                          finishes the job
 abort mark and the start of the job's decode in the      decode first, stopped at its
 same cycle                                               first iteration end
+abort mark and the creation of a job on its tag in the   creation first, the job ends
+same cycle                                               ABORTED in the next cycle
 read timer expiry and the read's response                response first
 read timer expiry and the read's completion              completion first
 error response and the read's completion                 completion first, response
