@@ -204,8 +204,6 @@ def test_presented_request_stays_with_its_aborted_job(one_job):
     assert len(model.counters["page_drop"].events) == 3
 
 
-@pytest.mark.xfail(strict=True, reason="the model takes a mark set in the creation cycle as too late "
-                   "for the new job, and the interface does not say which is right")
 def test_abort_marks_a_job_created_after_its_acceptance(one_job):
     # An ABORT accepted in cycle a sets its mark in a + 2, so it reaches a job created
     # in a + 1 or a + 2 but not one created in a + 3
@@ -216,3 +214,63 @@ def test_abort_marks_a_job_created_after_its_acceptance(one_job):
     for created, hit in ((101, True), (102, True), (103, False)):
         job = Job(0, 3, 0, 0, created, EPOCH, 0, end=500)
         assert bool(model.marks_for(job, created)) == hit
+
+
+def epoch_trace(write_at, responses, step1_epochs, presented=1700):
+    """Job on tag 3 fails step 0 and has its step-1 request of epoch 5 accepted at
+    1700. CTRL.epoch becomes 6 by a write whose later handshake is at write_at, and the
+    step-1 pages and responses carry the given epochs."""
+    step0 = 3 | 1 << 12 | EPOCH << 14
+    lines = ["START 10", "X 10 1", "IR 10 1", "OR 10 1",
+             f"P {E0 - 80} 0 3 0 1 {EPOCH}", f"IB {E0 - 71} {step0:05x}", f"IE {E0} {step0:05x} 72",
+             f"QV {presented} 3 1", f"Q 1700 3 1 {EPOCH} 000000000c00f4",
+             f"AW {write_at} {REG['REG_CTRL']:04x}", f"WD {write_at} {(EPOCH + 1) << 8 | 1:08x}",
+             f"B {write_at + 2} 0"]
+    for strobe, epoch in enumerate(step1_epochs):
+        header = 3 | 1 << 5 | strobe << 7 | 1 << 12 | epoch << 14
+        lines += [f"IB {2000 + 72 * strobe} {header:05x}", f"IE {2071 + 72 * strobe} {header:05x} 72"]
+    lines += [f"A {cycle} 3 0 {epoch}" for cycle, epoch in responses]
+    lines += ["OV 3500", f"OS 3500 {3 | 2 << 8 | 1 << 12:032x}", "END 4000"]
+    return lines
+
+
+def epoch_model(one_job, lines):
+    config, decisions, profile = one_job
+    config = dict(config, offsets={"1": [-12, 0, 12], "2": [0] * 7},
+                  jobs=[dict(tag=3, slot=0, last_step=1, decodes={})])
+    model = FlowModel(config, decisions, {"0": profile}, REG)
+    model.load_trace(lines)
+    model.register_events()
+    model.build_jobs()
+    model.response_events()
+    return model
+
+
+def test_response_closes_on_the_request_epoch(one_job):
+    # After CTRL.epoch moves from 5 to 6, a response of epoch 6 is dropped and the one
+    # of epoch 5 closes the request
+    model = epoch_model(one_job, epoch_trace(1800, [(2500, EPOCH + 1), (2600, EPOCH)], []))
+    assert model.errors == []
+    assert model.counters["rsp_drop"].events == [((2500, 2500), False)]
+    (req,) = model.requests
+    assert model.closed[id(req)]["cycle"] == 2600
+    assert model.jobs[0].responses == [(1, model.closed[id(req)])]
+
+
+def test_pages_follow_ctrl_epoch_after_a_change(one_job):
+    # Pages of the request's old epoch are dropped once CTRL.epoch has changed, and
+    # pages of the new epoch are taken as the read
+    old = epoch_model(one_job, epoch_trace(1800, [(2600, EPOCH)], [EPOCH] * 3))
+    assert len(old.stale_pages) == 3 and old.jobs[0].pages.get(1, []) == []
+    new = epoch_model(one_job, epoch_trace(1800, [(2600, EPOCH)], [EPOCH + 1] * 3))
+    assert new.stale_pages == [] and len(new.jobs[0].pages[1]) == 3
+
+
+@pytest.mark.parametrize("write_at,fails", [(1697, True), (1698, False)])
+def test_request_carries_the_epoch_before_its_presentation(one_job, write_at, fails):
+    # A write accepted at 1697 executes at 1698 and is in use from 1699, the cycle
+    # before the request is presented, so a request of epoch 5 is wrong. A write
+    # accepted at 1698 comes too late for it.
+    model = epoch_model(one_job, epoch_trace(write_at, [(2600, EPOCH)], [], presented=1700))
+    epoch_errors = [e for e in model.errors if "has epoch" in e]
+    assert bool(epoch_errors) == fails

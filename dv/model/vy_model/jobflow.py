@@ -30,8 +30,10 @@ NEVER = 1 << 60
 # A timer expires in the cycle after it has counted its limit
 EXPIRY = 1
 
-# An abort mark is set two cycles after the later handshake of its write
+# An abort mark is set, and a new CTRL.epoch is in use, two cycles after the later
+# handshake of the write
 ABORT_MARK = 2
+EPOCH_IN_USE = 2
 
 # Replays of the timeline allowed for the order of timer expiries to settle
 EXPIRY_PASSES = 4
@@ -293,7 +295,8 @@ class FlowModel:
                 self.aborts.append(dict(mark=max(w["aw"], w["w"]) + ABORT_MARK,
                                         tag=None if every else w["data"] & 0x1F))
             elif w["addr"] == reg["REG_CTRL"]:
-                self.epochs.append((w["b"], (w["data"] & reg["CTRL_EPOCH_MASK"]) >> reg["CTRL_EPOCH_SHIFT"]))
+                self.epochs.append((max(w["aw"], w["w"]) + EPOCH_IN_USE,
+                                    (w["data"] & reg["CTRL_EPOCH_MASK"]) >> reg["CTRL_EPOCH_SHIFT"]))
         self.epochs.sort()
 
     def epoch_at(self, cycle):
@@ -390,7 +393,7 @@ class FlowModel:
                 job.pages[step] = [page for page in pages if req is not None and page.taken_first > req.cycle]
 
     def check_request_fields(self, req):
-        epoch = self.epoch_at(req.cycle)
+        epoch = self.epoch_at(req.presented - 1)
         offsets = self.cfg["offsets"][str(req.step)] if req.step in (1, 2) else []
         want = 0
         for k, value in enumerate(offsets):
@@ -408,8 +411,8 @@ class FlowModel:
         return (f"tag {s['tag']} {name} step {s['step']} iterations {s['iterations']} "
                 f"corrected {s['corrected']} profile {s['profile']}")
 
-    # Responses, seen from the block: outstanding requests close on a response of
-    # their epoch
+    # Responses, seen from the block: an outstanding request closes only on a response
+    # of its own epoch, whatever CTRL.epoch is by then
 
     def response_events(self):
         outstanding = {}
@@ -449,13 +452,14 @@ class FlowModel:
         self.occupancy()
 
     def marks_for(self, job, after):
-        """Cycles from after on in which an abort mark is set on the job."""
+        """Cycles from after on in which an abort mark is set on the job. A mark set in
+        the creation cycle reaches the new job."""
         found = []
         for a in self.aborts:
             if a["tag"] is not None and a["tag"] != job.tag:
                 continue
             mark = a["mark"]
-            if mark < after or mark <= job.created or mark > job.end:
+            if mark < after or mark < job.created or mark > job.end:
                 continue
             if self.era_of(mark) != job.era:
                 continue
