@@ -67,6 +67,7 @@ module vy_chan_bfm
   seen_request_t script_requests[$];
   longint last_rsp_cycle = -1;
   bit outstanding[NumTags] = '{default: 0};
+  logic [EpochW-1:0] outstanding_epoch[NumTags] = '{default: '0};
   int step0_sent_by_tag[NumTags] = '{default: 0};
 
   int unsigned rng_stream = 0;
@@ -349,6 +350,7 @@ module vy_chan_bfm
       fail($sformatf(
            "read request for tag %0d while its previous request is outstanding", request.tag));
     outstanding[request.tag] = 1'b1;
+    outstanding_epoch[request.tag] = request.epoch;
 
     if (flow_mode) begin
       flow_accept(request);
@@ -378,8 +380,14 @@ module vy_chan_bfm
     requests.push_back(entry);
   endfunction
 
-  // Script responses, driven like the input stream. The tag's request is closed only by
-  // a response of the current epoch.
+  // A response closes its tag's request only with the request's own epoch, even after
+  // CTRL.epoch has changed
+  function automatic void close_request(rd_rsp_t rsp);
+    if (outstanding[rsp.tag] && rsp.epoch == outstanding_epoch[rsp.tag])
+      outstanding[rsp.tag] = 1'b0;
+  endfunction
+
+  // Script responses, driven like the input stream
   task automatic send_response(rd_rsp_t rsp);
     bit accepted;
     rd_rsp_valid_o = 1'b1;
@@ -390,7 +398,7 @@ module vy_chan_bfm
       last_rsp_cycle = cycle;
       @(negedge clk_i);
     end while (!accepted);
-    if (rsp.epoch == epoch) outstanding[rsp.tag] = 1'b0;
+    close_request(rsp);
     progress();
     rd_rsp_valid_o = 1'b0;
     rd_rsp_o = rd_rsp_t'(rnd(rng_response));
@@ -420,7 +428,7 @@ module vy_chan_bfm
           accepted = rd_rsp_ready_i === 1'b1;
           @(negedge clk_i);
         end while (!accepted);
-        if (response.rsp.epoch == epoch) outstanding[response.rsp.tag] = 1'b0;
+        close_request(response.rsp);
         if (response.unblock) flow_tag_blocked[response.rsp.tag] = 1'b0;
         responses_sent++;
         progress();
