@@ -300,9 +300,9 @@ module vy_rrc
         st = JobDecode;
       end
 
-      // Abort, a job that only waits for a read ends now
+      // Abort after creation, so a job created in the mark cycle takes the mark
       if (!ended && abort_valid_i && (abort_all_i || (abort_tag_i == TagW'(t))) &&
-          (state_q[t] != JobFree)) begin
+          (st != JobFree)) begin
         if (st == JobWait) begin
           ended       = 1'b1;
           end_outcome = OutAborted;
