@@ -1478,6 +1478,39 @@ def race_abort_page(s):
     s.live_jobs(0)
 
 
+def race_abort_create(s):
+    """ABORT marks set next to the creation of a job on their tag, the cycle in which the
+    block takes the first beat of the step-0 page. A mark one cycle before finds the tag
+    free and the job decodes. A mark in the creation cycle or one cycle after reaches
+    the new job, which ends ABORTED at step 0 while the rest of its page is drained
+    without being counted. The last run uses an abort of all jobs in the creation cycle."""
+    s.begin(epoch=11, iter_max=[10, 10, 10])
+    runs = (("a", 1, -1, field("ABORT_TAG", 1)), ("b", 2, 0, field("ABORT_TAG", 2)),
+            ("c", 3, 1, field("ABORT_TAG", 3)), ("d", 4, 0, REG["ABORT_ALL"]))
+    for name, tag, offset, data in runs:
+        w, r = s.good()
+        s.timeline_reset()
+        mark = s.label(f"{name}.mark")
+        s.add("MARK", mark)
+        read = s.send_read(f"{name}0", w, tag=tag, step=0, lead=delayed(PAGE_LEAD))
+        accepted = PAGE_LEAD + TAKE + offset - ABORT_MARK
+        s.add("AXIDELAY", 0)
+        s.add("AT", mark, accepted)
+        s.write(REG["REG_ABORT"], data)
+        s.add("AXIDELAY", AXI_DELAY)
+        s.add("JOIN")
+        aimed(s, mark, accepted)
+        s.add("CYCLE", f"{read}.first", mark, PAGE_LEAD)
+        if offset < 0:
+            s.decoded(read, r["iterations"], s.expect_decode(tag, r))
+        else:
+            s.expect(tag, ABORTED, step=0)
+        s.packets_seen(limit=2000)
+        s.check_counters()
+    s.add("NOREQ")
+    s.live_jobs(0)
+
+
 def race_abort_start(s):
     """An abort mark set in the cycle before a decode would start ends the job without a
     decode. Set in the start cycle itself, it finds the job in decode, and the decode
@@ -2015,7 +2048,9 @@ def jobs_epoch(s):
     """CTRL.epoch changes without a reset while a step-1 request is outstanding. The
     controller answers with the request's epoch: its pages no longer match CTRL and
     are dropped, while its response matches the request and closes it, so the job ends
-    TIMEOUT and the tag's next request leaves at once."""
+    TIMEOUT and the tag's next request leaves at once. After a second change, pages of
+    the new epoch serve the old request, and only the response of the old epoch lets
+    the next request of the tag leave."""
     s.begin(epoch=6, iter_max=[1, 10, 10])
     s.write(REG["REG_READ_TIMEOUT"], 2000)
     w = s.bad(1)
@@ -2047,6 +2082,40 @@ def jobs_epoch(s):
     s.response(5)
     r = s.decode(w, 1)
     s.decoded("c1", r["iterations"], s.expect_decode(5, r, step=1))
+    s.packets_seen()
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+    # The epoch moves from 7 to 8 while a step-1 request of epoch 7 is outstanding.
+    # Pages of epoch 8 complete the read, and a response of epoch 8 is dropped and
+    # leaves the request outstanding, so the step-2 request of the failed decode waits
+    # for the response of epoch 7.
+    s.set_iter_max([1, 1, 10])
+    while True:
+        w = s.bad(1)
+        if not s.decode(w, 1)["success"]:
+            break
+    s.timeline_reset()
+    s.send_read("d0", w, tag=5, step=0, last_step=2)
+    s.decoded("d0", 1)
+    s.request(5, 1, limit=2000)
+    old = s.epoch
+    s.epoch = 8
+    s.write(REG["REG_CTRL"], ctrl(s.epoch, enable=1))
+    s.send_read("d1", w, tag=5, step=1, last_step=2)
+    s.decoded("d1", 1)
+    s.add("AT", "d1", s.decode_end(1) + 100)
+    s.response(5)
+    s.counters["rsp_drop"] += 1
+    s.add("WAIT", 100)
+    s.add("NOREQ")
+    s.response(5, epoch=old)
+    s.request(5, 2, limit=200)
+    s.send_read("d2", w, tag=5, step=2, last_step=2)
+    s.response(5)
+    r = s.decode(w, 2)
+    s.decoded("d2", r["iterations"], s.expect_decode(5, r, step=2))
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -2144,7 +2213,8 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      race_timer_page, race_timer_complete,
                                      race_error_complete, race_wait_create,
                                      race_abort_page, race_abort_queued,
-                                     race_abort_start, jobs_disable, jobs_disable_busy,
+                                     race_abort_start, race_abort_create, jobs_disable,
+                                     jobs_disable_busy,
                                      race_abort_start_sweep, jobs_reset_read, jobs_unmapped,
                                      jobs_epoch, jobs_irq)}
 
