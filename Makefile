@@ -6,21 +6,26 @@ TOP      := vy_nbldpc
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint elab test test-model test-cnp test-top coverage formal soak synth gate gate-netlist gate-models \
+.PHONY: all lint elab test test-model test-cnp test-top test-track coverage formal soak synth gate gate-netlist gate-models \
         gate-compare gate-smoke gate-soft gate-smoke-rtl gate-smoke-rotators gate-lane-paths gate-cosim-rotate gate-rotate-reading gate-reset gate-reset-top gate-reset-cnp gate-reset-vnp pnr mutants accuracy track-quality clean
 
 all: lint elab test
 
-# UNUSEDPARAM is waived because vy_pkg defines constants that not every build uses
+# Both blocks of the repository: the decoder and the read-reference tracker
+BLOCK_TOPS := $(TOP) vy_track
+
+# UNUSEDPARAM is waived because the packages define constants that not every build uses
 lint:
-	verilator --lint-only -Wall -Wno-UNUSEDPARAM -F $(FILELIST) --top-module $(TOP)
-	slang --quiet -F $(FILELIST) --top $(TOP)
+	for top in $(BLOCK_TOPS); do \
+	  verilator --lint-only -Wall -Wno-UNUSEDPARAM -F rtl/$$top.f --top-module $$top || exit 1; \
+	  slang --quiet -F rtl/$$top.f --top $$top || exit 1; done
 
 elab:
-	mkdir -p $(BUILD)/elab
-	sed 's#build/elab#$(BUILD)/elab#g' syn/elab.ys > $(BUILD)/elab/elab.ys
-	yosys -q -l $(BUILD)/elab/yosys.log -s $(BUILD)/elab/elab.ys
-	$(PYTHON) syn/check_elab.py $(BUILD)/elab/yosys.log
+	for top in $(BLOCK_TOPS); do \
+	  mkdir -p $(BUILD)/elab/$$top; \
+	  sed "s#build/elab#$(BUILD)/elab/$$top#g; s#vy_nbldpc#$$top#g" syn/elab.ys > $(BUILD)/elab/$$top/elab.ys; \
+	  yosys -q -l $(BUILD)/elab/$$top/yosys.log -s $(BUILD)/elab/$$top/elab.ys || exit 1; \
+	  $(PYTHON) syn/check_elab.py $(BUILD)/elab/$$top/yosys.log $$top || exit 1; done
 
 # The runners take one job per core within the free memory, unless JOBS is given
 RUN_JOBS = $(if $(filter command line environment,$(origin JOBS)),--jobs $(JOBS))
@@ -47,6 +52,9 @@ test-cnp:
 
 test-top:
 	$(PYTHON) dv/tb/run_top.py
+
+test-track:
+	$(PYTHON) dv/track_tb/run_track.py --build $(BUILD)/track
 
 # Job-flow cases on more seeds than make test runs
 SOAK_CASES := $(basename $(notdir $(wildcard dv/tests/cases/soak/*.json)))

@@ -15,7 +15,7 @@ COUNT = re.compile(r"(\d+) passed(?:, (\d+) failed)?")
 PYTEST = re.compile(r"(?:(\d+) failed, )?(\d+) passed")
 
 # Top-level cases that fail on the current RTL, listed in doc/verification.rst
-KNOWN_FAIL = ("jobs_epoch",)
+KNOWN_FAIL = ()
 
 # Memory of one job: a top-level simulation takes under 50 MB, but a build beside it
 # takes about 1 GB for Verilator and 0.5 GB for each compiler
@@ -63,6 +63,8 @@ def suites(build, jobs, coverage):
         ("top", [sys.executable, "dv/tb/run_top.py", "--build", str(benches / "top"),
                  "--jobs", jobs, *extra, *(f"--known-fail={name}" for name in KNOWN_FAIL)],
          3000, 0),
+        ("track", [sys.executable, "dv/track_tb/run_track.py", "--build", str(benches / "track"),
+                   "--jobs", jobs, *extra], 1200, 5),
     ]
 
 

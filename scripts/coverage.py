@@ -23,6 +23,8 @@ def run_suites(build, jobs, known_fail):
                 "--jobs", str(jobs)] + [f"--known-fail={name}" for name in known_fail],
         "cnp": [sys.executable, "dv/cnp_tb/run_cnp.py", "--coverage", "--build-dir",
                 str(build / "cnp_tb"), "--jobs", str(jobs)],
+        "track": [sys.executable, "dv/track_tb/run_track.py", "--coverage", "--build",
+                  str(build / "track"), "--jobs", str(jobs)],
     }
     results = {}
 
@@ -45,6 +47,7 @@ def run_suites(build, jobs, known_fail):
 def merge(build):
     data = sorted((build / "top" / "coverage").glob("*.dat"))
     data += sorted((build / "cnp_tb" / "coverage_build" / "coverage").glob("*.dat"))
+    data += sorted((build / "track" / "coverage").glob("*.dat"))
     if not data:
         raise RuntimeError("no coverage data files")
     merged = build / "merged.dat"
@@ -172,6 +175,15 @@ def main():
         if kind in BRANCH_KINDS:
             key = (path, int(fields.get("l", 0)), kind[1], fields.get("S", ""))
             branch_count[key] += count
+
+    # The tracker's runner counts its port-level cover points itself
+    track_points = build / "track" / "coverage" / "cover_points.txt"
+    if not track_points.is_file():
+        problems.append(f"no tracker cover points in {track_points}")
+    else:
+        for line in track_points.read_text().splitlines():
+            name, count = line.split()
+            covers[f"track.{name}"] += int(count)
 
     # Every unit folder must carry points, the packages only when they have logic
     required = {path.parent.name for path in ROOT.glob("rtl/*/*.sv")} - {"pkg"}

@@ -5,7 +5,7 @@ import re
 import sys
 
 
-def main(log_path):
+def main(log_path, top="vy_nbldpc"):
     log = pathlib.Path(log_path)
     latches = log.parent / "latches.txt"
     stat = log.parent / "stat.txt"
@@ -20,7 +20,7 @@ def main(log_path):
     for pattern in (r"Latch inferred", r"Found and reported [1-9]\d* problems", r"multiple conflicting drivers",
                     r"Found logic loop", r"is used but has no driver"):
         problems += [f"yosys: {m.group(0)}" for m in re.finditer(pattern, text)]
-    if not re.search(r"=== vy_nbldpc ===", stat.read_text()):
+    if not re.search(rf"=== {top} ===", stat.read_text()):
         problems.append("elab: stat report has no top module")
     for line in problems:
         print(line)
@@ -29,4 +29,4 @@ def main(log_path):
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1]))
+    sys.exit(main(*sys.argv[1:3]))

@@ -1,4 +1,4 @@
-# Elaboration check of the whole design: no latch, loop, undriven or multiply driven net
+# Elaboration check of a whole block: no latch, loop, undriven or multiply driven net
 read_slang -F rtl/vy_nbldpc.f --top vy_nbldpc -DSYNTHESIS
 hierarchy -check -top vy_nbldpc
 proc
