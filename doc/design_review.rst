@@ -124,6 +124,16 @@ reviewed with the same method. Rows 17 to 20 changed the block.
      ``vy_synd`` could not be laid out.                      decision hands the final iteration's buffer   ``synd/synd_out``
                                                              to the output by pointer, and the packet
                                                              reads one column for every two beats.
+23   ``vy_sched_tables`` kept the per-column row   medium    One 144 x 88 ``vy_ram_1r1w`` with a per-row   top-level suite, bit-exact;
+     lists in eight flop banks of 144 x 11 bits,             write mask (the wrapper's new ``WriteMask``   Yosys estimate of
+     each under the wrapper's 4,096-bit macro                option). A commit clears a profile's words    ``vy_sched_tables``
+     threshold, 72,000 cells in synthesis.                   with every field enabled, and each entry
+                                                             writes only its row's field.
+24   The ``vy_rotate`` fault of row 21 could       high      Every loop index of the RTL is ``int          lint; top-level suite; Yosys
+     recur wherever signed ``int`` arithmetic is             unsigned``, loops that counted down count     equivalence of the changed
+     cast to a width and used as an index, a                 up with the same first hit, and genvars are   modules against the release;
+     shift or a comparison operand.                          cast to unsigned before a size cast.          gate-level smoke and soft
+                                                                                                           cases
 ===  ============================================  ========  ============================================  ==============================
 
 Tracker review

@@ -189,7 +189,11 @@ case                        purpose
 ``jobs_epoch``              ``CTRL.epoch`` changed without a reset while a step-1
                             request is outstanding: the old-epoch pages are dropped,
                             the job ends TIMEOUT, an old-epoch step-0 page is dropped,
-                            and the next job on the tag requests and decodes step 1
+                            and the next job on the tag requests and decodes step 1.
+                            After a second change, new-epoch pages complete a read
+                            requested under the old epoch, a response with the new
+                            epoch is dropped, and the next request of the tag waits
+                            for the old-epoch response
 ``jobs_irq``                ``irq_o`` for PACKET after a decode packet and a status-only
                             packet, COMMIT_DONE and COMMIT_ERR: high while the bit is set
                             and enabled, low when it is masked or cleared, and a W1C
@@ -286,6 +290,10 @@ case                        purpose
                             the mark, and the aborted job gets no decode
 ``race_abort_start``        an abort mark one cycle before, and in, the cycle of a decode
                             start: no decode, then a decode stopped at Y_1
+``race_abort_create``       abort marks one cycle before a job's creation, in its
+                            creation cycle (by tag and by abort-all) and one cycle
+                            after: a decode for the first, ABORTED at step 0 for the
+                            other three
 ``race_timer_together``     read timers of tags 9 and 2 reaching their limit in the same
                             cycle, with an error response for tag 9 in the next cycle:
                             tag 2 ends TIMEOUT and tag 9 READ_ERROR, in that order
@@ -494,10 +502,9 @@ lost reads needs a timer.
 In ``flow_fulmar`` the abort-all is accepted in cycle 3,227, at the end of the
 firmware load, and the first job is created in cycle 3,228. The mark is set two cycles
 after the acceptance, so the block aborts that job even though it was created after
-the write. The model lets a mark reach every job of its tag created before the cycle
-in which the mark is set. The Interface document does not say whether a job created in that
-cycle is reached as well. The model test that expects it is marked as an expected
-failure.
+the write. The Interface document lets a mark reach a job created in the mark cycle,
+and ``race_abort_create`` aims marks at the cycle before a creation, at it and after
+it.
 
 The ``race_*`` cases hit the rows of the table of simultaneous requests in
 the Interface document in their exact cycle, counted as in its table of event cycles. A
@@ -526,25 +533,10 @@ and checks the count only.
 Known failures
 --------------
 
-One case fails and is listed in ``KNOWN_FAIL`` of ``dv/run_tests.py``, so ``make test``
-reports it without failing:
-
-==================  ==================================================================
-case                failure
-==================  ==================================================================
-``jobs_epoch``      ``CTRL.epoch`` changes from 6 to 7 without a reset while tag 5 has
-                    a step-1 request outstanding, and the controller answers with
-                    epoch 6. The block drops the pages, takes the response as closing
-                    the request (``CNT_RSP_DROP`` stays 0), ends the job TIMEOUT, and
-                    presents the next job's request on tag 5 at once. The channel
-                    model of the script cases closes a request only on a response of
-                    the current ``CTRL.epoch``, so it reports a second request while
-                    the first is outstanding. The Interface document drops responses "with
-                    another epoch" without saying whether that is the request's epoch
-                    or ``CTRL.epoch``. The job-flow model and the block both compare
-                    with the request's epoch, which the response field is defined to
-                    carry
-==================  ==================================================================
+No case fails on the current RTL, and ``KNOWN_FAIL`` of ``dv/run_tests.py`` is empty.
+``jobs_epoch`` failed until the Interface document said that a response closes its
+request only with the request's own epoch and the channel model of the script cases
+followed it.
 
 The earlier failures of ``race_abort_request``,
 ``race_profile_before`` and ``race_timer_late`` came from cycles that the cases had
