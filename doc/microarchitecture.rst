@@ -276,21 +276,12 @@ Flop arrays
 Storage goes through the RAM wrappers of ``rtl/common``, which build every array over
 4,096 bits from ASAP7 register-file or RAM macros. The arrays of flops over 1,024 bits
 that remain are listed below, per instance. No array inside ``vy_cnp_lane`` or
-``vy_vnp_lane`` reaches 1,024 bits in one lane.
+``vy_vnp_lane`` reaches 1,024 bits in one lane, and the decision copies, channel
+decisions and output buffer of ``vy_synd`` are in RAM (see Syndrome and output).
 
 ================================  ===============  ======  ==============================================
 array                             module           bits    why it is not a RAM
 ================================  ===============  ======  ==============================================
-``g_copy[p].g_col[c].column_q``   vy_synd_dec      17,408  Two decision copies of 34 columns of 64
-                                                           symbols. ``copy_o`` hands a whole copy to
-                                                           the output buffer in one cycle.
-``g_ch_col[c].column_q``          vy_synd_dec      9,216   Channel hard decisions of 36 columns. A write
-                                                           stores the 16 symbols of a window under a
-                                                           mask and a read takes one column, so it
-                                                           would fit a masked RAM of 36 x 256 bits, but
-                                                           it has not been moved.
-``obuf_q``                        vy_synd_out      8,704   Output buffer of 68 beats of 128 bits, loaded
-                                                           whole from a decision copy in one cycle.
 ``c2v_data_q``                    vy_mem           6,048   C2V write delay line of 7 stages of 16 lists,
                                                            which shifts every cycle.
 ``acc_q``                         vy_synd_acc      4,096   Two sets of 8 x 64 syndrome checks. The zero
