@@ -8,6 +8,8 @@ schedule depends only on the profile and the iteration count, so every decode's
 latency follows a closed formula.
 
 This is version 1.0 of the block, and its `ID` register reads `0x5659_0100`.
+The repository also holds the decoder's first companion, the read-reference tracker
+`vy_track`, which is usable alone (see Read-reference tracker below).
 
 ```
  s_axis strobe pages                                          m_axis payload + status
@@ -58,17 +60,19 @@ The test command is
 make lint elab test coverage formal mutants COVERAGE=1
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the design, and `make elab`
-elaborates it in Yosys and fails on any latch, loop, undriven or multiply driven net.
-`make test` runs the model's own tests, the check-node testbench and the top-level
-testbench against the Python model, with the suites and the top-level cases in
-parallel on one shared Verilator build. `make coverage` reports line and branch coverage per unit and the
+`make lint` runs Verilator `-Wall` and slang on both blocks of the repository, the
+decoder and the read-reference tracker, and `make elab` elaborates each in Yosys and
+fails on any latch, loop, undriven or multiply driven net. `make test` runs the
+models' own tests, the check-node testbench, the top-level testbench against the
+Python model and the tracker's testbench against the tracker model, with the suites
+and the cases of each in parallel on one shared Verilator build per testbench. `make coverage` reports line and branch coverage per unit and the
 test plan's cover points. With `COVERAGE=1`, `make test` runs both testbenches on
 coverage builds and `make coverage` reports on that run, and without it `make
 coverage` runs the testbenches itself. `make formal` runs every SymbiYosys proof in `dv/formal`.
-`make mutants` applies each of the 30 deliberate test mutants of `dv/mutants` to a copy
-of the tree, builds it and runs the test named for it, and fails on any mutant that
-survives without a waiver or cannot be run. Every table in `dv/mutants` other than
+`make mutants` applies each deliberate test mutant of `dv/mutants` to a copy of the
+tree, builds it and runs the test named for it, and fails on any mutant that survives
+without a waiver or cannot be run. Each block has a table of 30 (`mutants.csv` for
+the decoder, `track_mutants.csv` for the tracker), and every table other than
 `probes.csv` is run. It then runs the checker probes of
 `dv/mutants/probes.csv` the same way. These are faults placed by hand, and each must
 fail the testbench check that its row names.
@@ -76,8 +80,7 @@ fail the testbench check that its row names.
 `.ci/run` installs what the machine image lacks: `ccache` and clang 19 from Debian
 (with `apt-get`, through `sudo` when it does not run as root) and galois and pytest
 from PyPI. It keeps the compiler cache in `build/ccache`, because CI runs with an
-empty home folder, and runs the targets of the test command one at a time, printing
-the wall and CPU time of each. Verilator 5.052, slang, Yosys 0.69, SymbiYosys with
+empty home folder, and runs the test command, printing its wall and CPU time. Verilator 5.052, slang, Yosys 0.69, SymbiYosys with
 Yices, Bitwuzla and ABC, and Python 3.11 with NumPy are expected on the path. The
 Verilator builds compile their C++ with clang when it is installed, which takes about
 a third of the CPU time of GCC. Every runner takes one job per core (`nproc`), or fewer
@@ -95,10 +98,12 @@ routing, router DRC and setup and hold slack at the WC and BC corners. It also
 prints each layout's cells, die area, flow run time and the peak memory of its
 largest step, and the worst path of any check that misses. A layout can take 12 GB,
 so run the units one at a time. `make gate`
-runs the smoke case on the netlist that `make synth` leaves, and checks in Icarus
+runs the smoke case on the netlist that `make synth` leaves, then a step-2 read on the
+default profile and soft steps on the worn profile (`make gate-soft`), and checks in Icarus
 Verilog 13 that the top netlist and each lane netlist leave reset from X with their
-control known. `make soak` runs the job-flow test on eleven more seeds, and `make
-accuracy` runs the accuracy study.
+control known. `make soak` runs the job-flow test on eleven more seeds, `make
+accuracy` runs the accuracy study, and `make track-quality` runs the tracker's
+tracking-quality study.
 
 ## Measured results
 
@@ -160,13 +165,100 @@ and the synthesis figures are of the RTL before the fix. The selector proof at 1
 candidates does not finish, and `make lint elab test` has not been timed alone. The
 known issues below give the reasons. Every other target in the table is met.
 
+## Read-reference tracker
+
+`vy_track` is the decoder's first companion block, built and tested in this
+repository but usable alone. It keeps a read-reference offset for every page type of
+every NAND block, moves it towards the valley between the cell-voltage distributions
+that the strobe pages of each soft read show, watches each page's error level from
+the decode results, and serves the strobe offsets of the next read to the channel
+controller, one lookup a cycle. Its top is `vy_track`, its file list
+`rtl/vy_track.f` and its register header `include/vy_track_regs.h`. It shares
+`rtl/common` with the decoder and nothing else, and its `ID` register reads
+`0x5654_0100`.
+
+```
+ s_axis_sense strobe pages      res_* decode results   ev_* erase events
+        |                              |                     |
+  +-----v---------+  valley op   +-----v---------------------v--+  alarms   +--------------+
+  | vy_track_sense|------------->|        vy_track_pipe         |---------->|vy_track_alarm|
+  | prev-strobe   |              | slot arbiter, sweep, 4-stage |           | 16 entries   |
+  | buffer, gaps, |              | read-modify-write, forwarding|<--pop-----+------+-------+
+  | valley pick   |              | main table 2,048 x 112 bits  |                  |
+  +---------------+              +--------------+---------------+                  |
+                                                | copy writes                      |
+  lk_req_* ---->+-----------------+             |               +------------------v--+
+                | vy_track_lookup |<------------+               |   vy_track_regs     |<--- s_axil
+  lk_rsp_* <----| copy 2,048 x 44,|                             | config, counters,   |---> irq_o
+                | FIFO of 8       |                             | table window        |
+                +-----------------+                             +---------------------+
+```
+
+- Strobe pages on a 128-bit AXI4-Stream with a header per beat: the popcount of each
+  beat's XOR with the previous strobe gives the cells in every gap, and after a 3- or
+  7-strobe read the emptiest gap, widened to its run of equal gaps, is the valley.
+  Every fault of a read drops it, counts it and raises the error interrupt.
+- One operation a cycle on one word per block (valley, decode result, erase, firmware
+  table access, alarm pop, sweep), in fixed slots, so every write-back cycle follows
+  from the acceptance cycle and nothing waits inside the block.
+- Damped, rounded and clamped offset moves, a confidence count, an error level with 4
+  fraction bits and ERR_HIGH/ERR_LOW hysteresis, LIMIT, TRACK and FAIL alarms.
+- Lookups at one a cycle with a fixed latency of 4 cycles, a response FIFO with
+  credits, and a rule in port cycles for which operations a lookup sees.
+- AXI4-Lite registers with an indirect table window for save and restore, counters and
+  interrupts. A sweep writes the default word into every block after reset and on
+  command.
+
+The documents are `doc/track_interface.rst`, `track_specification.rst`,
+`track_microarchitecture.rst`, `track_verification.rst` and `track_model.rst`.
+
+### Measured results of the tracker
+
+The test, coverage, formal and mutant figures come from the same `.ci/run` as the
+decoder's. The tracker's cases are in `dv/tests/cases/track`.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| clock | one clock at 425 MHz on ASAP7 | one clock (`clk_i`), met after synthesis with +726.9 ps of setup slack (TNS 0) and +48.9 ps of hold slack at the slow corner, before placement | `make synth SYNTH_TOP=vy_track` |
+| cells without the macros | about 20,000 to 40,000 | 21,502 | `make synth SYNTH_TOP=vy_track` |
+| tables | about 320 kbit in 1R1W macros | 50 `fakeregfile_128x64`: 32 for the main table (2,048 x 112 bits), 16 for the lookup copy (2,048 x 44) and 2 for the previous-strobe buffer (72 x 128) | `make synth SYNTH_TOP=vy_track` |
+| lookups | one a cycle, fixed latency of at most 8 | one a cycle with every other port loaded (`full_load_lookups`), latency 4 cycles with ready high, every response checked to the cycle | `make test` |
+| strobe pages | one beat a cycle | one beat a cycle, the input never stalls while enabled | `make test` |
+| self-checking cases against the tracker model, from random initial state with assertions on | all pass | 23 of 23 cases, 27 of 27 port-level cover points | `make test` |
+| tracker model's own tests | all pass | 103, in the model suite | `make test` |
+| reset in mid-traffic, a short first reset, and an access on every port in the first cycle after reset and after the sweep | pass | pass (`reset_traffic`, `reset_short`, `sweep_valley`) | `make test` |
+| line and branch coverage of `rtl/track` | 90 % each | lines 95.4 %, branches 92.1 % | `make coverage` |
+| formal proofs | pass | no lost update through the forwarding of `vy_track_pipe` (4 blocks, k-induction at depth 10), lookup responses in order with none lost or duplicated under any back-pressure, alarm queue without loss or duplicate short of its overflow | `make formal` |
+| deliberate test mutants of the tracker killed | 30, half in control logic | 30 of 30 (15 control, 15 datapath) | `make mutants` |
+| distance of the tracked offset from the error-minimizing offset, from the fourth soft read on, SNR 13 dB and 22 dB | at most 4 units | 13 dB: 5 (lower), 7 (middle), 5 (upper); 22 dB: 0, 0, 5 | `make track-quality` |
+| excess bit errors of a read at the tracked offset | at most 10 %, none over a clean optimum | 13 dB: 60.0 %, 26.1 %, 18.9 %; 22 dB: 0 %, 0 %, and the upper page has errors in 8 reads where the optimum has none | `make track-quality` |
+| soft reads to meet both from a cold start | at most 3 | 13 dB: not met by the last step for any page type; 22 dB: 1, 1, not met | `make track-quality` |
+| bit errors at step 24, tracked / error-minimizing / an offset per reference, 13 dB | reported | 42.4 / 37.6 / 37.6 (lower), 183.2 / 170.8 / 81.9 (middle), 411.0 / 393.5 / 166.1 (upper) | `make track-quality` |
+
+The tracker meets its budgets of clock, cells, tables and lookup rate, and every case
+passes. Its tracking quality misses 12 of the 18 targets of the Tracker
+specification, at both noise levels (see the known issues).
+
 ## Known issues
 
-- The design is 1.56 million cells against the planned 0.7 to 1 million. The 16
-  `vy_cnp_lane` instances take 743,000 (26,000 in their three ECNs and 20,000 in the
-  lane's delay lines and coefficient logic each), the decision copies and output
-  buffer of `vy_synd_dec` 128,000 as flops, and the per-column row lists of
-  `vy_sched_tables` 72,000 as flops.
+- The design was 1,570,664 cells in its last `make synth` against the planned 0.7 to
+  1 million. The 16 `vy_cnp_lane` instances take 743,000 (26,000 in their three ECNs
+  and 20,000 in the lane's delay lines and coefficient logic each). That synthesis ran
+  on the RTL before the storage of `vy_synd` and `vy_sched_tables` moved to RAM, where
+  the decision copies and output buffer of `vy_synd` took 175,700 cells and the column
+  row lists of `vy_sched_tables` 72,000. The moved RTL has not been synthesized with
+  the flow. A generic Yosys estimate gives `vy_synd` 7,379 flop bits and 8 macros
+  against 42,437 flop bits before, and `vy_sched_tables` 809 cells and 14 macros
+  against 40,588 cells and 10 macros.
+- The synthesis, gate-level smoke, soft-step and reset figures of the results table are
+  of the netlist of the RTL before those storage moves. The moved RTL passes the whole
+  top-level suite bit-exact with zero latency deviation, but no gate-level case has run
+  on it. The localization tools of `dv/gate` (module swaps, cosimulation of one module,
+  cell-model comparisons, the path lister and `make gate-rotate-reading`) have served
+  their purpose but are still in the repository.
+- The write mask of `fakeregfile_128x64` is driven active high, as the simulation
+  model reads it. Neither the LEF nor the Liberty file of the platform states its
+  polarity.
 - Place and route misses for most of the design. Counted with their submodules,
   `make synth` gives `vy_ingest` 119,942 cells (26,590 of its own and 5,834 in each of
   its sixteen `vy_sel6of16` selectors), `vy_mem` 69,302 (28,529 of its own and 30,052
@@ -197,18 +289,6 @@ known issues below give the reasons. Every other target in the table is met.
 - A unit placed alone keeps 20 % of the period on each side of its ports, not the 30 %
   of the whole design, because with 30 % the combinational port-to-port paths of
   `vy_rrc` (`cfg_i` to `event_o`) failed by 155.7 ps.
-- The smoke case has not passed on a netlist of this RTL. On the netlist of the RTL
-  before the `vy_rotate` fix, `make gate-smoke` (cell models generated from the Liberty
-  files, each lane built once as a Verilator library) built in 583 s at 4.07 GB, and
-  every decode ran to 10 iterations with none of the 4 packets matching. Swapping
-  submodules of the netlist for their RTL traced it to the two rotators of `vy_mem`,
-  whose lane indices were size casts of signed `int` arithmetic. Synthesis read the
-  patterns 8 to 15 as negative and left half the lanes zero, while Verilator read bit
-  patterns, so every RTL simulation passed. The loop indices are now `int unsigned`,
-  and `make gate-rotate-reading` shows that synthesis now reads the rotator as the RTL
-  simulates. A whole-design `make synth` takes about 50 minutes and did not fit before
-  this release was cut, so the synthesis figures, the reset checks and the smoke run
-  are of the RTL before the fix, and the rotator cell counts in them are low.
 - The selector proof (`sel/sel6of16_full`) does not finish at 16 candidates within ten
   minutes with any solver or value width tried, so it is listed in `FORMAL_KNOWN_FAIL`
   and left out of `make formal`. The selector contract is proved at 7 candidates, and
@@ -258,15 +338,6 @@ known issues below give the reasons. Every other target in the table is met.
   `LLR_STEP*` takes effect for a job that is already created or in decode. The cases
   therefore change these registers only between jobs, or write them with their own
   values while a decode runs (`jobs_disable_busy`).
-- `jobs_epoch` fails and is listed as a known failure. When `CTRL.epoch` changes
-  without a reset while a request is outstanding, the block closes the request on a
-  response carrying the request's epoch, and the channel model of the script cases
-  does not. The Interface document does not say which epoch a response must match.
-- The model test `test_abort_marks_a_job_created_after_its_acceptance` is marked as an
-  expected failure. An abort sets its mark two cycles after its acceptance, and the
-  Interface document does not say whether the mark reaches a job created in that cycle.
-  The model lets a mark reach only jobs created before that cycle, and no case checks
-  what the block does there.
 - `.ci/run` took 28.4 minutes on a quiet machine, close to the half-hour aim, and the
   three test suites alone took 8.1 minutes of it on coverage builds. The 80 top-level
   cases and the 37 mutant and probe builds are most of the time.
@@ -281,6 +352,27 @@ known issues below give the reasons. Every other target in the table is met.
   valid and ready inputs and on the data inputs of a lane is not tried, and no decode
   runs on the netlist, so the lanes' data reaching the top's control during a decode
   is checked only by `make test` on the RTL.
+- The tracker misses 12 of the 18 tracking-quality targets of the Tracker
+  specification (see its results table). At 13 dB the valley measured from one soft
+  read moves with the noise of the tens of cells in each gap, and with `GAIN` at 4 the
+  offset follows that noise, so the worst read of 168 per page type lands 5 to 7 units
+  from the error-minimizing offset and 19 to 60 % over its errors. The median excess
+  is 10.0, 5.4 and 4.1 % for the lower, middle and upper page. At 22 dB the four
+  references of the upper page drift by different amounts, and one offset per page
+  cannot keep them all clean. A lower gain or more strobes per valley are not tried.
+- The tracker has not been laid out, and no gate-level case has run on its netlist.
+  Its synthesis ran on the RTL before the sense unit's checks were moved off unreset
+  state, a change to assertions only.
+- Every tracker case runs at the default of 2,048 blocks, and no tracker input is ever
+  driven to X. `channel_drift_tlc` takes its strobe offsets from the generator's own
+  estimate rather than from the lookups, so it checks the arithmetic on channel pages
+  but not the tracking loop, which only `make track-quality` runs, on the model. The
+  tracker's cover points are counted at the ports.
+- The tracker's proofs name internal registers of the units (`count_q`, `credits_q`,
+  the stage registers of the pipe) to close their induction, so renaming one breaks its
+  proof.
+- `dv/tb/run_top.py` takes a build as up to date when the binary is newer than the
+  sources, so a source edited while Verilator compiles is missed by the next run.
 - Stall rule 2 of the specification never binds, because rule 1 for the same row one
   iteration back is always 3 cycles stronger, so its line in the commit engine is
   waived from coverage.
