@@ -7,7 +7,7 @@ PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
 .PHONY: all lint elab test test-model test-cnp test-top test-track coverage formal soak synth gate gate-netlist gate-models \
-        gate-compare gate-smoke gate-soft gate-smoke-rtl gate-smoke-rotators gate-lane-paths gate-cosim-rotate gate-rotate-reading gate-reset gate-reset-top gate-reset-cnp gate-reset-vnp pnr mutants accuracy track-quality clean
+        gate-smoke gate-soft gate-reset gate-reset-top gate-reset-cnp gate-reset-vnp pnr mutants accuracy track-quality clean
 
 all: lint elab test
 
@@ -142,76 +142,6 @@ gate-soft: gate-models
 	  --cell-models $(GATE_MODELS)/asap7_cells.v --build-timeout $(GATE_BUILD_TIMEOUT) $(GATE_SOFT_CASES) \
 	  | tee $(GATE_DIR)/soft.log
 	test $$(grep -Ec '^PASS gate/.* packets=([0-9]+)/\1 .* latency=[1-9][0-9]* checked 0 off' $(GATE_DIR)/soft.log) -eq 2
-
-# The smoke case with parts of the design back in RTL, to tell a netlist fault from a
-# fault of the flow. GATE_RTL_LANES=1 compiles the RTL lanes with the top netlist in
-# place of the lane libraries, and GATE_RTL takes RTL=PATH pairs of top submodules
-# (e.g. vy_synd=u_synd). Each set builds in its own folder.
-GATE_RTL_LANES ?=
-GATE_RTL       ?=
-GATE_SPACE     := $(subst ,, )
-GATE_RTL_NAME  := $(subst $(GATE_SPACE),_,$(strip $(if $(GATE_RTL_LANES),lanes) \
-                    $(foreach item,$(GATE_RTL),$(firstword $(subst =, ,$(item))))))
-GATE_RTL_DIR   := $(GATE_DIR)/rtl_$(or $(GATE_RTL_NAME),none)
-
-gate-smoke-rtl: gate-models
-	@test -n "$(GATE_RTL_LANES)$(GATE_RTL)" || { echo "gate-smoke-rtl: set GATE_RTL_LANES=1 or GATE_RTL"; exit 1; }
-	mkdir -p $(GATE_RTL_DIR)
-	$(PYTHON) dv/tb/run_top.py --build $(GATE_RTL_DIR) --jobs $(JOBS) --netlist $(GATE_MODELS) \
-	  --cell-models $(GATE_MODELS)/asap7_cells.v --build-timeout $(GATE_BUILD_TIMEOUT) \
-	  $(if $(GATE_RTL_LANES),--rtl-lanes) $(addprefix --rtl-module ,$(GATE_RTL)) smoke | tee $(GATE_RTL_DIR)/smoke.log
-	grep -Eq '^PASS smoke: .* packets=([0-9]+)/\1 .* latency=[1-9][0-9]* checked 0 off' $(GATE_RTL_DIR)/smoke.log
-
-# The same with only the two rotators of vy_mem in RTL
-gate-smoke-rotators: gate-models
-	mkdir -p $(GATE_DIR)/rtl_lanes_rotators
-	$(PYTHON) dv/tb/run_top.py --build $(GATE_DIR)/rtl_lanes_rotators --jobs $(JOBS) --netlist $(GATE_MODELS) \
-	  --cell-models $(GATE_MODELS)/asap7_cells.v --build-timeout $(GATE_BUILD_TIMEOUT) --rtl-lanes \
-	  --rtl-module "vy_rotate#(.Width(vy_pkg::PostVecW),.Reverse(1'b1))=u_mem.u_rotate_write" \
-	  --rtl-module "vy_rotate#(.Width(vy_pkg::PostVecW+vy_pkg::ListW),.Reverse(1'b0))=u_mem.u_rotate_read" \
-	  smoke | tee $(GATE_DIR)/rtl_lanes_rotators/smoke.log
-	grep -Eq '^PASS smoke: .* packets=([0-9]+)/\1 .* latency=[1-9][0-9]* checked 0 off' \
-	  $(GATE_DIR)/rtl_lanes_rotators/smoke.log
-
-# A lane library is evaluated once per step of the top, so no lane output may depend
-# on a lane input within the cycle
-gate-lane-paths: gate-models
-	for part in vy_cnp_lane vy_vnp_lane; do \
-	  $(PYTHON) dv/gate/comb_paths.py --module $$part --log $(GATE_DIR)/paths/$$part.log \
-	    $(GATE_MACROS) $(GATE_MODELS)/asap7_cells.v $(GATE_MODELS)/$$part/netlist.v || exit 1; done
-
-# Each rotator of vy_mem as synthesized beside its RTL, on random inputs
-GATE_COSIM = $(PYTHON) dv/gate/cosim_module.py --netlist $(GATE_MODELS)/vy_nbldpc/netlist.v \
-  --cell-models $(GATE_MODELS)/asap7_cells.v --cycles 1000
-
-gate-cosim-rotate: gate-models
-	$(GATE_COSIM) --module 'vy_rotate$$vy_nbldpc.u_mem.u_rotate_write' --rtl vy_rotate \
-	  --param Width=PostVecW --param "Reverse=1'b1" --work $(GATE_DIR)/cosim/rotate_write
-	$(GATE_COSIM) --module 'vy_rotate$$vy_nbldpc.u_mem.u_rotate_read' --rtl vy_rotate \
-	  --param Width=PostVecW+ListW --param "Reverse=1'b0" --work $(GATE_DIR)/cosim/rotate_read
-
-# vy_rotate as Yosys reads it against the RTL in Verilator, in both directions. Its
-# lane indices were once read as negative by synthesis and as bit patterns in simulation
-gate-rotate-reading:
-	mkdir -p $(GATE_DIR)/rotate_reading
-	for reverse in 0 1; do \
-	  yosys -q -l $(GATE_DIR)/rotate_reading/yosys_$$reverse.log -p "read_slang -I rtl/common rtl/pkg/vy_pkg.sv \
-	    rtl/mem/vy_rotate.sv --top vy_rotate -G Width=8 -G Reverse=$$reverse; proc; flatten; opt; \
-	    rename vy_rotate vy_rotate_net; write_verilog -noattr $(GATE_DIR)/rotate_reading/net_$$reverse.v" || exit 1; \
-	  verilator --binary -Wno-fatal -DREV=$$reverse --top-module tb_rotate_reading -Irtl/common rtl/pkg/vy_pkg.sv \
-	    rtl/mem/vy_rotate.sv $(GATE_DIR)/rotate_reading/net_$$reverse.v dv/gate/tb_rotate_reading.sv \
-	    -Mdir $(GATE_DIR)/rotate_reading/obj_$$reverse > $(GATE_DIR)/rotate_reading/build_$$reverse.log 2>&1 || exit 1; \
-	  $(GATE_DIR)/rotate_reading/obj_$$reverse/Vtb_rotate_reading | tee $(GATE_DIR)/rotate_reading/run_$$reverse.log; \
-	  grep -q '^PASS rotate' $(GATE_DIR)/rotate_reading/run_$$reverse.log || exit 1; done
-
-# The generated models against the TT models, cell by cell and on each lane netlist
-gate-compare: gate-models
-	$(PYTHON) dv/gate/compare_cells.py --reference $(GATE_CELLS) --candidate $(GATE_MODELS)/asap7_cells.v \
-	  --work $(GATE_DIR)/compare/cells
-	for part in vy_cnp_lane vy_vnp_lane; do \
-	  $(PYTHON) dv/gate/compare_models.py --module $$part --netlist $(GATE_NETLIST)/$$part/netlist.v \
-	    --candidate-netlist $(GATE_MODELS)/$$part/netlist.v --reference $(GATE_CELLS) $(GATE_MACROS) \
-	    --candidate $(GATE_MODELS)/asap7_cells.v $(GATE_MACROS) --work $(GATE_DIR)/compare/$$part || exit 1; done
 
 # Reset from X in Icarus. The top runs with the lanes as X stand-ins, once with idle
 # inputs (part top) and once with X on the data inputs a valid leaves unused (part

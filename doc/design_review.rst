@@ -111,9 +111,9 @@ reviewed with the same method. Rows 17 to 20 changed the block.
      counts in ``vy_regs`` in the same cycle, and            model and race cases moved with it). Every    the early-control assertions
      the ``vy_cnp`` buffer read address drives 32            ``vy_cnp_lane`` registers its own buffer      of ``vy_cnp``
      macros from one unbuffered net.                         controls, computed a cycle ahead.
-21   The netlist of ``vy_mem`` rotates only 8 of   high      The loop indices of ``vy_rotate`` are         make gate-rotate-reading;
-     16 lanes. ``vy_rotate`` indexed its lanes               ``int unsigned``, so the index arithmetic is  gate-level smoke localization
-     with size casts of signed int arithmetic,               unsigned and synthesis reads it as            runs
+21   The netlist of ``vy_mem`` rotates only 8 of   high      The loop indices of ``vy_rotate`` are         make gate-smoke and make
+     16 lanes. ``vy_rotate`` indexed its lanes               ``int unsigned``, so the index arithmetic is  gate-soft on the netlist of
+     with size casts of signed int arithmetic,               unsigned and synthesis reads it as            the fixed RTL
      which synthesis reads as negative for the               simulation does.
      patterns 8 to 15 and Verilator as bit
      patterns, so every decode on the netlist

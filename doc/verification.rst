@@ -960,27 +960,11 @@ low. Every instance in the netlists ties one of the two to a ``TIEHI`` cell (``S
 for a flop that resets to 0, ``RESETN`` for one that resets to 1), and
 ``cell_models.py`` fails on an instance that does not.
 
-``make gate-compare`` checks the generated models against the TT models in Icarus.
-``dv/gate/compare_cells.py`` loads both sets in one simulation and compares every
-output for every input combination of each combinational cell, and for 4,000 steps of
-each flop, in which one input changes per step and at most one of the clear and preset
-pins is low. ``dv/gate/compare_models.py`` runs each lane netlist for 2,000 cycles of
-random inputs, once as synthesized on the TT models and once rewritten on the
-generated models, and compares the outputs in every cycle, X included.
-
-=====================================  ===========================================  =======================
-check                                  result                                       make target
-=====================================  ===========================================  =======================
-each of the 75 cells used              8,980 checks, all equal                      ``make gate-compare``
-``vy_cnp_lane``, 2,000 random cycles   equal in every cycle, 260 cycles with an X   ``make gate-compare``
-                                       on some output
-``vy_vnp_lane``, 2,000 random cycles   equal in every cycle, 1,870 cycles with an   ``make gate-compare``
-                                       X on some output
-=====================================  ===========================================  =======================
-
-The lane check is weak on ``vy_vnp_lane``, because ``upd_post_o`` and ``upd_dec_o``
-stay X under random inputs, so only ``v2c_o`` is compared there with known values. The
-cell check covers every cell of that lane in any case.
+When they were first written, the generated models were compared with the TT models
+in Icarus, cell by cell for every input combination and on each lane netlist for
+2,000 random cycles, and matched. That comparison served the localization below and
+is no longer part of the repository. The smoke and soft cases that now pass on the
+whole netlist exercise every cell the netlists use.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -1139,135 +1123,46 @@ under a memory limit (``prlimit --as=10000000000 make gate-smoke``).
 Results
 ~~~~~~~
 
-The checks ran on two netlists, one of the RTL before the input register of
-``vy_ingest`` was added (with the model of that RTL) and one of the final RTL:
+The netlist below is of the RTL of release 1.0 with the ``vy_rotate`` fix, before the
+storage of ``vy_synd`` and ``vy_sched_tables`` moved to RAM. The smoke case and the
+two soft cases (``make gate-soft``, cases ``gate/gate_soft_default`` and
+``gate/gate_soft_worn`` in ``dv/tests/cases/gate``) ran on one build with three jobs,
+beside other runs on the shared machine.
 
-==============  ==============================  ============================================  ===================
-netlist         run                             result                                        make target
-==============  ==============================  ============================================  ===================
-before          reset from X, lanes as X        PASS, 227 cycles checked, 2 min 57 s for the  ``make gate-reset``
-                stand-ins                       whole target, 5.6 GB peak
-final           reset from X, lanes as X        PASS, 227 cycles checked, about 3 min         ``make gate-reset``
-                stand-ins
-final           smoke case, Verilator with      not built: the block builds could not find    ``make gate-smoke``
-                ``-fno-dfg``, ``-O0`` and the   the include files of the testbench, and the
-                lanes as hierarchical blocks    first verilation (8.5 GB after 12 minutes)
-                                                was stopped by the out-of-memory killer of
-                                                the shared machine
-final           smoke case, TT models, flat,    not built: verilation stopped after 62        ``make gate-smoke``
-                ``-fno-dfg``, ``-O0``           minutes at 9.1 GB
-final           smoke case, generated models,   built in 583 s (lanes 49 s and 25 s, top      ``make gate-smoke``
-                rewritten netlists, lane        508 s), 4.07 GB peak, simulated in 158 s.
-                libraries                       FAIL: 4 of 4 packets received, none matches
-==============  ==============================  ============================================  ===================
+==================  =====================================================  ======================
+run                 result                                                 make target
+==================  =====================================================  ======================
+build               1,273 s (``vy_cnp_lane`` 138 s, ``vy_vnp_lane`` 46 s,  ``make gate-smoke``
+                    ``tb_top`` 1,089 s)
+smoke               PASS, 4 of 4 packets bit-exact, latency checked on 4    ``make gate-smoke``
+                    packets with 0 cycles off, simulated in 430 s
+step 2, default     PASS, 2 of 2 packets bit-exact, latency checked on 2    ``make gate-soft``
+profile             packets with 0 cycles off, simulated in 665 s
+soft steps, worn    PASS, 2 of 2 packets bit-exact, latency checked on 2    ``make gate-soft``
+profile             packets with 0 cycles off, simulated in 660 s
+reset, top          PASS, 227 and 79 cycles checked (``top``,              ``make gate-reset-top``
+                    ``top_x_data``)
+reset, lanes        PASS, 107 and 105 cycles checked                       ``make gate-reset-cnp``,
+                                                                           ``make gate-reset-vnp``
+==================  =====================================================  ======================
 
-The three parts of ``make gate-reset`` then ran on the netlists of the current RTL,
-each timed with ``/usr/bin/time -v`` over its make target (compile and simulation):
+The whole ``make gate-reset`` took 13 min 37 s of wall time on the loaded machine (5
+min 3 s of CPU time). The storage moves have not been synthesized yet, so no
+gate-level case has run on the RTL of this repository as it stands.
 
-================  ===================================  ==========  ============  =========================
-part              result                               run time    peak memory   make target
-================  ===================================  ==========  ============  =========================
-top, top_x_data   PASS, 227 and 79 cycles checked      2 min 43 s  5.43 GiB      ``make gate-reset-top``
-cnp_lane          PASS, 107 cycles checked             9.6 s       507 MiB       ``make gate-reset-cnp``
-vnp_lane          PASS, 105 cycles checked             3.1 s       197 MiB       ``make gate-reset-vnp``
-================  ===================================  ==========  ============  =========================
+The rotator fault
+~~~~~~~~~~~~~~~~~
 
-Another run of the top part took 3 min 28 s on a more loaded machine. On the lanes
-the Icarus compile takes most of the memory (520 MB against 190 MB for the simulation
-of ``vy_cnp_lane``).
-
-In the failing run every decode runs to 10 iterations without a zero syndrome, and the
-status words report about 930 corrected symbols against 10 to 20 in the model. The
-payload is mostly zero, with the right symbols in a few fixed positions of each beat,
-and the latency is off by 2,016 and 2,916 cycles as a result of the extra iterations.
-The same two lane libraries pass the smoke case bit-exact with zero latency deviation
-when the top is the RTL (built by hand, not a make target), and the rewritten models
-match the TT models on ``vy_synd_out`` and ``vy_mem`` of the top for 1,000 random
-cycles (``vy_mem`` with an X on some output in every cycle). The fault is therefore in
-the top netlist, in its rewritten form, or in how the lane libraries are evaluated
-beside it. The next section traces it to the two rotators of ``vy_mem``.
-
-A build of all three rewritten netlists in one step, with every synthesized module
-kept as a module of its own (no libraries), verilated in about 10 minutes at up to
-9.0 GB of address space, but its C++ compile had not finished after 30 minutes on
-the loaded machine and was stopped, so it did not run. Icarus cannot take the smoke
-case. It stops at the first assignment pattern of ``vy_tb_pkg.sv``
-(``'{default: 0}``), and a compile of the whole netlist would need about 17 GB.
-
-Localizing the smoke mismatch
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-We narrowed the failing smoke case down by putting parts of the design back in RTL.
-``make gate-smoke-rtl`` runs the smoke case on the rewritten top netlist with the RTL
-lanes compiled into the same build (``GATE_RTL_LANES=1``, no libraries) and with the
-top submodules listed in ``GATE_RTL`` replaced by their RTL (for example
-``GATE_RTL="vy_mem=u_mem"``). ``dv/gate/swap_rtl.py`` does the replacement. It keeps
-the netlist module and its ports and puts the RTL module inside it. The RTL lanes
-bring their assertions back, and these catch a wrong input long before the
-scoreboard does.
-
-``make gate-lane-paths`` checks the other suspect, the library boundary. A Verilator
-library is evaluated once per step of the top, so a lane output that depends on a
-lane input within the same cycle would be seen late. ``dv/gate/comb_paths.py``
-flattens each rewritten lane netlist in Yosys and traces every output back to the
-inputs, stopping at flops and macros. It fails on any path it finds, and also when
-the trace without that stop does not reach every output (a check that the trace
-works at all).
-
-``make gate-cosim-rotate`` runs a single synthesized submodule beside its RTL.
-``dv/gate/cosim_module.py`` cuts the module out of the rewritten top netlist, builds
-it with the RTL (``SYNTHESIS`` defined, so the RTL assertions are left out as in
-synthesis) and compares every output in every cycle on random inputs after 20 cycles
-of warm-up. The random inputs ignore every protocol, so a mismatch on a module with
-RAMs or unreset state needs a closer look. The rotators have neither.
-
-The runs below used the models that ``make gate-models`` had written for the netlists
-of the final RTL. We ran the scripts behind each target directly on that models folder
-with the target's arguments, because writing the models of the whole top again is slow.
-The smoke runs were built one at a time under a 9 GB address space limit.
-
-=====================================  =====================================================  ===========================
-run                                    result                                                 make target
-=====================================  =====================================================  ===========================
-top netlist, RTL lanes                 built in 543 s. FAIL: ``a_ch_distinct`` of             ``make gate-smoke-rtl``
-                                       ``g_lane[9]`` of ``vy_vnp`` fails at 2,278 ns, a
-                                       channel list from ``vy_mem`` repeats a symbol
-top netlist, RTL lanes, RTL            built in 569 s. PASS: 4 of 4 packets match, latency    ``make gate-smoke-rtl``
-``vy_ingest``, ``vy_mem`` and          checked on 4 packets with 0 cycles off
-``vy_vnp``
-top netlist, RTL lanes, RTL            built in 422 s. PASS: as above                         ``make gate-smoke-rtl``
-``vy_ingest`` and ``vy_mem``
-top netlist, RTL lanes, RTL of the     built in 523 s. PASS: as above                         ``make gate-smoke-rotators``
-two rotators of ``vy_mem`` only
-lane netlists, input-to-output paths   PASS: none in ``vy_cnp_lane`` or ``vy_vnp_lane``        ``make gate-lane-paths``
-``vy_sel6of16`` of ingest lane 0       PASS: outputs equal for 1,980 cycles                   none (``cosim_module.py``)
-``u_rotate_write`` of ``vy_mem``       FAIL: outputs differ in 980 of 980 cycles              ``make gate-cosim-rotate``
-``u_rotate_read`` of ``vy_mem``        FAIL: outputs differ in 980 of 980 cycles              ``make gate-cosim-rotate``
-=====================================  =====================================================  ===========================
-
-The library flow is therefore not at fault. With only the two rotators of ``vy_mem``
-in RTL and everything else of the top as synthesized, the smoke case matches, so the
-synthesized ``vy_rotate`` is the one fault this case finds in the top netlist. In
-every cycle of the cosimulation 8 of the 16 output lanes of ``u_rotate_write`` are
-right and the other 8 are zero (in cycle 28, for example, lanes 0 to 7 are right and
-lanes 8 to 15 are zero). This is a real difference between the RTL and the netlist,
-and silicon built from this RTL would corrupt the posteriors and channel lists that
-pass through ``vy_mem``.
-
-The cause is the lane index of both rotator stages in ``rtl/mem/vy_rotate.sv``
-(lines 38 and 67), for example ``data_i[ShiftW'(k-j*CoarseStep)]``. ``k`` and ``j``
-are ``int``, and a size cast keeps the signedness of its operand, so the index is a
-signed 4-bit value. Synthesis reads the patterns 8 to 15 as -8 to -1, which lie
-outside ``[Lanes-1:0]``, and the selected lane reads as zero. Verilator indexes with
-the bit pattern, so every RTL simulation rotates as intended and the model agrees with
-it. The same index cast to ``unsigned`` before the size cast reads the same in both
-tools.
-
-The loop indices of both stages are now ``int unsigned``, so the index arithmetic is
-unsigned and synthesis reads it as Verilator does. ``make gate-rotate-reading`` reads
-``vy_rotate`` (8-bit lanes, both directions) with Yosys and runs the result beside the
-RTL in Verilator for 2,000 random cycles. It passes on the fixed RTL, and on the RTL
-before the fix the outputs differed in 1,996 of 2,000 cycles. The whole design has
-not been synthesized again since the fix, so every netlist figure in this section
-(the reset checks, the smoke runs and the cosimulations) is of the RTL before it, and
-``make gate-smoke`` has not run on a fixed netlist.
+On the netlist of the RTL before the fix, the smoke case built and ran but no packet
+matched: every decode ran to 10 iterations. Putting submodules of the top back in RTL
+(a module swap in the netlist, a cosimulation of one synthesized module beside its
+RTL, and a check that no lane output depends on a lane input in the same cycle)
+traced it to the two rotators of ``vy_mem``, whose outputs had 8 of 16 lanes zero in
+every cycle. The lane index of both rotator stages was a size cast of signed ``int``
+arithmetic, for example ``data_i[ShiftW'(k-j*CoarseStep)]``. A size cast keeps the
+signedness of its operand, so synthesis read the patterns 8 to 15 as -8 to -1,
+outside ``[Lanes-1:0]``, while Verilator indexed with the bit pattern, so every RTL
+simulation passed. The loop indices are now ``int unsigned``, every loop of the RTL
+was audited for the same pattern (row 24 of the Design review), and the smoke and
+soft cases above pass with both rotators synthesized. The localization targets and
+scripts were removed once the fault was found.

@@ -42,12 +42,6 @@ GATE_CONFIG = "dv/gate/netlist.vlt"
 GATE_FLAGS = ["-DVY_GATE", "-fno-dfg", GATE_CONFIG, "-F", "dv/tb/tb_gate.f"]
 # -Os compiles ten times slower than -O0
 GATE_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
-# RTL beside a netlist (--rtl-lanes, --rtl-module), without the package and the top that
-# tb_gate.f and the netlist already hold
-RTL_BESIDE_NETLIST = ["+incdir+rtl/common"] + [
-    f"rtl/{line.strip()}" for line in (ROOT / "rtl" / "vy_nbldpc.f").read_text().splitlines()
-    if line.strip().endswith(".sv") and line.strip() not in ("pkg/vy_pkg.sv", "top/vy_nbldpc.sv")]
-SWAP_RTL = ROOT / "dv" / "gate" / "swap_rtl.py"
 LANE_FLAGS = ["--cc", "--build", "-O3", "--x-assign", "unique", "--x-initial", "unique",
               "--timescale", "1ns/1ps", "-Wno-fatal", "-fno-dfg"]
 
@@ -136,25 +130,12 @@ def build_gate(build_dir, args):
     obj = build_dir / "tb_gate"
     steps = []
     top = str(netlists["vy_nbldpc"])
-    if args.rtl_module:
-        top = str(obj / "vy_nbldpc_swapped.v")
-        swaps = [argument for item in args.rtl_module for argument in ("--instance", item)]
-        steps.append(("swap_rtl", [sys.executable, str(SWAP_RTL), str(netlists["vy_nbldpc"]), *swaps,
-                                   "--out", top], None))
-    # The lane libraries bring their own vy_cnp_lane and vy_vnp_lane
-    rtl = []
-    if args.rtl_lanes or args.rtl_module:
-        lane_sources = tuple(f"/{lane}.sv" for lane in LANES)
-        rtl = [name for name in RTL_BESIDE_NETLIST if args.rtl_lanes or not name.endswith(lane_sources)]
-    if args.rtl_lanes:
-        lanes = []
-    else:
-        for lane in LANES:
-            flags = [*LANE_FLAGS, *GATE_MAKEFLAGS, "--lib-create", lane, "--top-module", lane,
-                     *models, str(netlists[lane])]
-            steps.append((lane, flags, obj / lane))
-        lanes = [str(obj / lane / name) for lane in LANES for name in (f"{lane}.sv", f"lib{lane}.a")]
-    flags = [*BASE_FLAGS, *GATE_FLAGS, *GATE_MAKEFLAGS, *models, top, *rtl, *lanes]
+    for lane in LANES:
+        flags = [*LANE_FLAGS, *GATE_MAKEFLAGS, "--lib-create", lane, "--top-module", lane,
+                 *models, str(netlists[lane])]
+        steps.append((lane, flags, obj / lane))
+    lanes = [str(obj / lane / name) for lane in LANES for name in (f"{lane}.sv", f"lib{lane}.a")]
+    flags = [*BASE_FLAGS, *GATE_FLAGS, *GATE_MAKEFLAGS, *models, top, *lanes]
     steps.append(("tb_top", flags, obj / "tb_top"))
 
     binary = obj / "tb_top" / "tb_top"
@@ -172,11 +153,8 @@ def build_gate(build_dir, args):
         remaining = args.build_timeout - (time.monotonic() - start)
         if remaining <= 0:
             return None, f"build timed out before {name}"
-        if folder is None:
-            command = flags
-        else:
-            folder.mkdir(parents=True, exist_ok=True)
-            command = ["verilator", "-j", str(args.jobs), *flags, "-Mdir", str(folder)]
+        folder.mkdir(parents=True, exist_ok=True)
+        command = ["verilator", "-j", str(args.jobs), *flags, "-Mdir", str(folder)]
         log = build_dir / f"build_gate_{name}.log"
         code, output, seconds = run(command, remaining, log, build_env(build_dir))
         if code != 0:
@@ -374,10 +352,6 @@ def main():
                         help="run on the synthesized netlist in DIR/<part>/netlist.v instead of the RTL")
     parser.add_argument("--cell-models", action="append", default=[], metavar="FILE",
                         help="cell models of a --netlist build")
-    parser.add_argument("--rtl-lanes", action="store_true",
-                        help="in a --netlist build, compile the RTL lanes with the top netlist instead of the lane libraries")
-    parser.add_argument("--rtl-module", action="append", default=[], metavar="RTL=PATH",
-                        help="in a --netlist build, replace the top's submodule at PATH by its RTL, e.g. vy_synd=u_synd")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--gen-timeout", type=int, default=1800)
     parser.add_argument("--sim-timeout", type=int, default=3600)
@@ -385,8 +359,6 @@ def main():
     args.jobs = args.jobs if args.jobs > 0 else default_jobs()
     if args.netlist and args.coverage:
         parser.error("--netlist and --coverage cannot be combined")
-    if (args.rtl_lanes or args.rtl_module) and not args.netlist:
-        parser.error("--rtl-lanes and --rtl-module need --netlist")
 
     names = args.cases or [path.stem for path in sorted(CASES.glob("*.json")) if is_case(path)]
     if not names:

@@ -253,9 +253,7 @@ specification, at both noise levels (see the known issues).
 - The synthesis, gate-level smoke, soft-step and reset figures of the results table are
   of the netlist of the RTL before those storage moves. The moved RTL passes the whole
   top-level suite bit-exact with zero latency deviation, but no gate-level case has run
-  on it. The localization tools of `dv/gate` (module swaps, cosimulation of one module,
-  cell-model comparisons, the path lister and `make gate-rotate-reading`) have served
-  their purpose but are still in the repository.
+  on it.
 - The write mask of `fakeregfile_128x64` is driven active high, as the simulation
   model reads it. Neither the LEF nor the Liberty file of the platform states its
   polarity.
