@@ -106,6 +106,11 @@ suite far more than it saves in the build. One group of 38 generated files compi
 in 56 s with GCC at ``-O0`` and in 20 s with clang at ``-O0``, 96 s at ``-O1`` and
 123 s at ``-O2``, and clang needed half the memory (0.47 against 1.0 GB).
 
+The check-node suite alone on its coverage builds with clang at ``-O1``
+(``dv/cnp_tb/run_cnp.py --coverage``) passed its 18 tests in 103 s of wall time and
+456 s of CPU time on 8 cores at a load of about 5, nearly all of it in the builds of
+``tb_ecn`` and ``tb_cnp``.
+
 On the same machine at a load of 20 to 40, ``make formal`` took 563 s of wall time
 and 1,212 s of CPU time (1,188 s user and 24 s system) for its 7 proofs. The proof of
 ``vy_rrc`` took 562 s of that, close to the 600 s limit of a proof, so it is the one
