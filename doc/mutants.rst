@@ -14,15 +14,17 @@ The table
 ==========  ==================================================================
 column      meaning
 ==========  ==================================================================
-id          ``m01``, ``m02``, ... in order of the draw
+id          ``m01``, ``m02``, ... in order of the draw (``t01``, ... in the
+            tracker's table)
 file, line  the mutated line of the RTL when the table was drawn
 old, new    the line's text before and after the fault, without indentation
 operator    the fault operator, from the list below
 kind        ``control`` (FSMs, valid and ready, counters, sequencing, flags)
             or ``datapath``
 test        the cheapest test expected to catch the mutant: ``cnp:NAME`` is a
-            test of ``dv/cnp_tb``, ``top:NAME`` a case of ``dv/tb/run_top.py`` and
-            ``commit:NAME`` a test of ``dv/mutants/commit_tb``
+            test of ``dv/cnp_tb``, ``top:NAME`` a case of ``dv/tb/run_top.py``,
+            ``commit:NAME`` a test of ``dv/mutants/commit_tb`` and
+            ``track:NAME`` a case of ``dv/track_tb/run_track.py``
 waiver      empty, or the written reason why the mutant cannot be caught
 ==========  ==================================================================
 
@@ -51,6 +53,29 @@ than a long one when a mutant survives:
 - Every other line is on the path of a step-0 decode or of a register read, and is
   judged by ``smoke`` (four codewords at step 0 with a setup script of register
   accesses).
+
+The tracker's table
+-------------------
+
+The read-reference tracker has a table of its own, ``dv/mutants/track_mutants.csv``,
+with the same columns and ids ``t01`` to ``t30``. ``scripts/draw_mutants.py --block
+track`` draws it in the same way from the five units of ``rtl/track`` (each file is a
+unit, with at most 7 lines per unit) and fills in one default case per unit:
+``mixed_tlc`` for the sense unit and the pipe, ``full_load_lookups`` for the lookup
+unit, ``alarm_overflow`` for the alarm queue and ``register_map`` for the registers.
+A tracker row is judged by ``dv/track_tb/run_track.py`` on the mutated file list,
+which builds the tracker testbench and checks the case's trace with the tracker
+model of the unchanged tree. A failed assertion, a mismatch of the trace or the
+testbench's cycle watchdog kills the mutant.
+
+A first run of the table with the default cases left four mutants alive: ``t13`` and
+``t28`` (a page type out of range at a lookup), which ``full_load_lookups`` never
+sends, ``t14`` (``OFS_MAX`` forced to -1), which ``register_map`` never reaches with a
+valley, and ``t18`` (every block taken as in range in the pipe), whose stray writes
+``mixed_tlc`` never reads back. We ran each of the four on every tracker case and
+named in its row a case that kills it: ``page_types_tlc`` for ``t13`` and ``t28``,
+``offset_clamp`` for ``t14`` and ``register_map`` for ``t18``. So those four test
+names come from results, and the other 26 are the defaults.
 
 How the lines are drawn
 -----------------------
