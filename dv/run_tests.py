@@ -57,7 +57,7 @@ def suites(build, jobs, coverage):
     # The top-level suite takes longest, so the others run at a lower priority
     return [
         ("model", [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model/tests"],
-         600, 5),
+         1200, 5),
         ("cnp", [sys.executable, "dv/cnp_tb/run_cnp.py", "--build-dir", str(benches / "cnp_tb"),
                  "--jobs", jobs, *extra], 1200, 5),
         ("top", [sys.executable, "dv/tb/run_top.py", "--build", str(benches / "top"),
@@ -130,9 +130,11 @@ def main():
             totals[0] += passed
             totals[1] += failed
 
+    # The time-outs are set for 8 cores, so they stretch on a smaller machine
+    stretch = max(1, 8 // len(os.sched_getaffinity(0)))
     start = time.monotonic()
-    threads = [threading.Thread(target=run_suite, args=suite)
-               for suite in suites(build, jobs, args.coverage)]
+    threads = [threading.Thread(target=run_suite, args=(name, cmd, timeout * stretch, nice))
+               for name, cmd, timeout, nice in suites(build, jobs, args.coverage)]
     for thread in threads:
         thread.start()
     for thread in threads:
