@@ -124,8 +124,8 @@ come from one `.ci/run` on the RTL of this release.
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2, 2,000 codewords per point | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
 | self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 93 model tests and 1 expected failure, 18 check-node tests, 79 top-level cases and 1 known failure (`jobs_epoch`, see the known issues) | `make test` |
 | reset in mid-traffic, and an access on every port in the first cycle after it | pass | pass (`jobs_reset`, `flow_linnet`) | `make test` |
-| Verilator `-Wall` and slang on the design | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`) and 16 in the RTL, each with its reason | `make lint` |
-| unintended latch, combinational loop, undriven or multiply driven net | none | none | `make elab` |
+| Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 16 in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
+| unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
 | line and branch coverage of the RTL | 90 % each, every exclusion with a reason | lines 99.4 % (99.7 % with the four listed waivers, each with its reason), branches 98.0 % (99.1 %) | `make coverage` |
 | test-plan cover points hit | all | 34 of 34 | `make coverage` |
 | formal proofs, bounded ones with their depth | pass | 7 of 7 pass (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) in 4.4 minutes, and again in the CI run. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
@@ -137,17 +137,17 @@ come from one `.ci/run` on the RTL of this release.
 | `make formal` on 8 cores | none | 9.4 minutes (563 s) wall and 1,212 s of CPU time (1,188 s user, 24 s system) for the 7 proofs, on the shared machine at a load of 20 to 40 | `make formal` |
 | `.ci/run` from a clean clone with an empty HOME | about half an hour | 28.4 minutes (1,701 s) for lint, elab, test on coverage builds, coverage, formal, the 30 mutants and the 7 probes | `.ci/run` |
 | lint, elab and test alone | about ten minutes | not measured alone. The three test suites took 8.1 minutes in the `.ci/run` above, on coverage builds, above the target | `make lint elab test` |
-| size of the RTL | 7,000 to 9,500 lines, a guide only | 8,171 lines of SystemVerilog in `rtl/` (`wc -l rtl/*/*.sv rtl/*/*.svh`) | none |
-| cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
-| cells of the whole design | 0.7 to 1 million | 1,570,664 cells, 311,560 um2 of cells and macros, above the target | `make synth` |
-| macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
-| setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | +197.3 ps (TNS 0), hold +54.8 ps; worst path `rd_rsp_i` to the live-job count of `vy_regs` | `make synth` |
-| synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass | `make gate-reset-top` |
-| the same with X on every data input while its valid is low | pass | pass | `make gate-reset-top` |
-| each lane netlist alone leaves reset from X with its macro enables, buffer addresses and valids known | pass | pass for `vy_cnp_lane` and `vy_vnp_lane` | `make gate-reset-cnp`, `make gate-reset-vnp` |
-| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (built in 1,273 s beside other runs, simulated in 430 s) | `make gate-smoke` |
-| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation | `make gate-soft` |
-| `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized | `make gate-smoke` |
+| size of the RTL | 7,000 to 9,500 lines, a guide only | 8,315 lines of SystemVerilog in `rtl/` outside `rtl/track` (`wc -l rtl/*/*.sv rtl/*/*.svh`), and 2,255 in the tracker's `rtl/track` | none |
+| cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 (netlist of the RTL before the storage moves) | `make synth` |
+| cells of the whole design | 0.7 to 1 million | 1,570,664 cells, 311,560 um2 of cells and macros, above the target (netlist of the RTL before the storage moves) | `make synth` |
+| macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` (netlist of the RTL before the storage moves) | `make synth` |
+| setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | +197.3 ps (TNS 0), hold +54.8 ps; worst path `rd_rsp_i` to the live-job count of `vy_regs` (netlist of the RTL before the storage moves) | `make synth` |
+| synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass (netlist of the RTL before the storage moves) | `make gate-reset-top` |
+| the same with X on every data input while its valid is low | pass | pass (netlist of the RTL before the storage moves) | `make gate-reset-top` |
+| each lane netlist alone leaves reset from X with its macro enables, buffer addresses and valids known | pass | pass for `vy_cnp_lane` and `vy_vnp_lane` (netlist of the RTL before the storage moves) | `make gate-reset-cnp`, `make gate-reset-vnp` |
+| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (built in 1,273 s beside other runs, simulated in 430 s) (netlist of the RTL before the storage moves) | `make gate-smoke` |
+| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation (netlist of the RTL before the storage moves) | `make gate-soft` |
+| `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized (netlist of the RTL before the storage moves) | `make gate-smoke` |
 | `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 18,482 cells and 4 macros on 7,116 um2, 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
 | `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 8,243 cells and 5 macros on 4,602 um2, 0 unrouted nets, 0 router DRC violations, setup +952.1 ps (WC) and +1,177.3 ps (BC), hold +21.1 ps (WC) and +5.1 ps (BC), 35 minutes, 3.1 GiB | `make pnr PNR_UNITS=vy_regs` |
 | `vy_sel6of16` (the lane selector of `vy_ingest`, `W` = 6) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 6,245 cells on 1,702 um2, 0 unrouted nets, 0 router DRC violations, setup +1,332.4 ps (WC) and +1,600.9 ps (BC), hold +39.8 ps (WC) and +51.1 ps (BC), 29 minutes, 7.1 GiB | `make pnr PNR_UNITS=vy_sel6of16` |
@@ -157,13 +157,14 @@ come from one `.ci/run` on the RTL of this release.
 
 The design is larger than planned. `make pnr` does not pass: three units are routed
 clean, `vy_rrc` and `vy_cnp_lane` missed after two attempts each, and `vy_mem`,
-`vy_sched` and `vy_synd` are too large to lay out on this machine. The smoke case on
-the netlist found a real fault, the lane indices of `vy_rotate`, which synthesis read
-differently from simulation. It is fixed in the RTL and checked on the rotator alone,
-but the whole design has not been synthesized again, so the smoke case has not passed
-and the synthesis figures are of the RTL before the fix. The selector proof at 16
-candidates does not finish, and `make lint elab test` has not been timed alone. The
-known issues below give the reasons. Every other target in the table is met.
+`vy_sched` and `vy_synd` have never been laid out. The whole design was synthesized
+again after the `vy_rotate` fix, and on that netlist the smoke case, a step-2 read on
+the default profile and soft steps on the worn profile pass bit-exact with zero
+latency deviation, and the reset checks pass. The storage of `vy_synd` and
+`vy_sched_tables` has since moved to RAM, which the top-level suite checks on the
+RTL, but that RTL has not been synthesized, so the synthesis and gate-level figures
+are of the netlist before the move. The selector proof at 16 candidates does not
+finish. The known issues below give the reasons.
 
 ## Read-reference tracker
 
