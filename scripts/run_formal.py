@@ -85,7 +85,9 @@ def main():
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--jobs", type=int, default=0,
                         help="solver processes at once, default one per core within the free memory")
-    parser.add_argument("--timeout", type=int, default=600, help="seconds per proof")
+    # The vy_rrc proof takes about 500 s on a loaded 8-core machine, so a proof gets twice
+    # that before it counts as undecided
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds per proof")
     parser.add_argument("--known-fail", action="append", default=[], metavar="DIR/NAME",
                         help="leave this proof out, or with --run-known report its failure apart")
     parser.add_argument("--run-known", action="store_true",
