@@ -74,8 +74,7 @@ Continuous integration
 ``.ci/run`` installs what the machine image lacks, which is ``ccache`` and clang 19
 from Debian and galois and pytest from PyPI, and sets ``CCACHE_DIR`` to
 ``build/ccache`` because CI runs with an empty home folder. It then runs ``make lint
-elab test coverage formal mutants COVERAGE=1`` one target at a time and prints the
-wall and CPU time of each. With ``COVERAGE=1`` the suites run once, on coverage
+elab test coverage formal mutants COVERAGE=1`` and prints its wall and CPU time. With ``COVERAGE=1`` the suites run once, on coverage
 builds, and ``make coverage`` reports on their data. ``make mutants`` comes last and
 builds the top-level testbench once per top-level row and probe (the Mutation testing
 document describes it). The run has to end within the 120 minutes that CI allows on
@@ -113,8 +112,8 @@ The check-node suite alone on its coverage builds with clang at ``-O1``
 
 On the same machine at a load of 20 to 40, ``make formal`` took 563 s of wall time
 and 1,212 s of CPU time (1,188 s user and 24 s system) for its 7 proofs. The proof of
-``vy_rrc`` took 562 s of that, close to the 600 s limit of a proof, so it is the one
-to watch on a 2-core machine.
+``vy_rrc`` took 562 s of that, close to what was then the 600 s limit of a proof, so
+the limit is now 1,200 s.
 
 For ``make mutants`` we ran row m01 alone once with each compiler, side by side
 (``MUTANT_FLAGS="--only m01 --build-jobs 2"``, which builds ``tb_top`` twice and runs
@@ -125,6 +124,14 @@ testbench with the unchanged builds of ``tb_top``, ``tb_cnp`` and ``tb_commit``,
 of their 140 compiler calls (the Verilator runtime files). About 230 s of CPU time
 for each of the 29 builds of ``tb_top`` makes ``make mutants`` the largest part of a
 CI run.
+
+The whole ``.ci/run``, from a clean clone with an empty home folder on the 8-core
+machine with no other work, with ``ccache`` and clang 19 already installed and the
+compiler cache empty, passed in 45.4 minutes of wall time and 271 minutes of CPU time
+(259.3 user, 11.6 system). Its four test suites took 693 s on coverage builds, the
+longest proof (``vy_rrc``) 486 s, and ``make mutants`` 1,348 s for the 60 drawn
+mutants of both blocks and the 7 probes, at a peak of 5.6 GiB. Both of its time
+targets are missed (see the known issues of the README).
 
 Test plan
 ---------
