@@ -82,8 +82,18 @@ for one cycle before a page of another read ends an incomplete read (see below).
 ``s_axis_tready_o`` is high while the block is enabled and the input register is
 empty or its beat is taken in the same cycle. So the port accepts one more beat after
 a stall has begun, and then holds ``s_axis_tready_o`` low until the stall ends. In
-reset, and while the block is disabled, ``s_axis_tready_o`` is low. A beat left in
-the input register when the block is disabled is taken once it is enabled again.
+reset, and while the block is disabled, ``s_axis_tready_o`` is low.
+
+``CTRL.enable`` reaches the input in the cycle in which the register takes the
+written value, which is the cycle in which the write's BVALID is raised (see
+Configuration writes). From the cycle D in which a cleared enable arrives,
+``s_axis_tready_o`` is low and the block takes no beat from the input register. A beat
+that the port accepted in D - 1 or earlier and that the block has not taken by D waits
+in the input register. From the cycle N in which a set enable arrives, the rule above
+holds again: a waiting beat is taken in N unless another stall holds, and
+``s_axis_tready_o`` is high in N when the input register is empty or its beat is taken
+in N. Only the input stops while the block is disabled. Conversions, decodes,
+requests, responses and packets go on.
 
 Output packets
 --------------
@@ -377,6 +387,48 @@ waits behind it. When the commit leaves the port free, both execute in the same
 cycle, the write's B follows one cycle later, and the read's R one cycle after the B,
 with the entry as it was before the write.
 
+Configuration writes
+~~~~~~~~~~~~~~~~~~~~
+
+A register takes the value of a write in the cycle after the write executes, which is
+the cycle in which BVALID is raised. For a write that does not wait for a table read
+this is two cycles after its acceptance. The block takes each setting in the cycle
+given below, so a job uses a written value when the write executes before that cycle,
+and the old value when the write executes in that cycle or later.
+
+==================================  ===============================================
+setting                             taken in
+==================================  ===============================================
+``CTRL.enable``                     every cycle, by the input (see Strobe pages)
+``CTRL.epoch``, for a page          the cycle in which the block takes the page's
+                                    first beat from the input register
+``CTRL.epoch`` and ``OFS_STEP1``    the cycle before the request is first presented
+or ``OFS_STEP2_*``, for a request
+``LLR_STEP*`` of the read's step    the cycle after the read's conversion starts,
+                                    C + 1, which is R - 159
+``ITER_MAX`` of the read's step     the cycle s in which the decode starts
+and ``GAMMA``, for a decode
+``READ_TIMEOUT``, ``WAIT_LIMIT``    every cycle, by the timer comparison
+``IRQ_ENABLE``                      every cycle, for ``irq_o``
+==================================  ===============================================
+
+C, R and s are the conversion start, the cycle in which the channel lists are ready
+and the decode start of the Decoder specification (Conversion timing). A decode keeps
+its iteration limit and both offsets through all of its iterations, a conversion keeps
+its region table, and a request keeps its epoch and offsets while it waits at the
+port. Each read of a job is converted and decoded anew, so the step-1 read of a job
+can use other values than its step-0 read. ``CTRL`` has no field besides enable and
+epoch.
+
+For example, an ``ITER_MAX`` write accepted in cycle s - 3 executes in s - 2 and is
+used by the decode that starts in s. Accepted in s - 2, it executes in s - 1 and is
+still used. Accepted in s - 1, it executes in s and the decode keeps the old limit.
+
+The timers count whatever their limit, and every cycle compares the count with the
+limit the register holds in that cycle. A write of a limit at or below a job's count
+therefore expires the job in the cycle in which the register takes the value (one job
+per cycle, as below), and a write of 0 stops any expiry from that cycle.
+
 Event cycles
 ~~~~~~~~~~~~
 
@@ -397,7 +449,8 @@ register write executed                  the cycle after its acceptance, as abov
                                          or with the read it waits for (a profile
                                          write is refused or takes effect then)
 abort mark set                           the cycle after the ``ABORT`` write is executed
-new ``CTRL.epoch`` in use                the cycle after the ``CTRL`` write is executed
+written register value in use            the cycle after the write is executed, in
+                                         which BVALID is raised
 read timer start                         the cycle after the end decision that queues
                                          the request, and for the ``WAIT_LIMIT`` of a
                                          step-0 read the cycle after job creation
@@ -433,6 +486,8 @@ AXI4-Lite read and write to the same register in the     the read returns the ol
 same cycle                                               value
 write to a profile and a job creation naming it in       creation first, SLVERR
 the write's execution cycle
+configuration write executed in the cycle in which a     the old value is taken
+job takes the setting (Configuration writes)
 abort and the decode's end decision in the same cycle    end decision first when it
                                                          finishes the job
 abort mark and the start of the job's decode in the      decode first, stopped at its
