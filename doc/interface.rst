@@ -460,6 +460,50 @@ limit the register holds in that cycle. A write of a limit at or below a job's c
 therefore expires the job in the cycle in which the register takes the value (one job
 per cycle, as below), and a write of 0 stops any expiry from that cycle.
 
+Counters and status
+~~~~~~~~~~~~~~~~~~~
+
+Every counter, the live-job counts and the interrupt status take an event in the
+cycle after it happens. A read returns the value at its acceptance, so a read whose
+AR handshake is in cycle A sees every event of cycle A or earlier and none of a later
+cycle. The event cycles are:
+
+===========================  ======================================================
+register or field            event and its cycle
+===========================  ======================================================
+``CNT_PAGE_DROP``            a dropped page, in the cycle in which the block takes
+                             its first beat from the input register
+``CNT_RSP_DROP``             a dropped response, in the cycle of its handshake on
+                             ``rd_rsp``
+``CNT_RSP_LATE``             an error response after its read is complete, in the
+                             cycle of its handshake
+``CNT_DECODE``               a decode start, in cycle s (Decoder specification)
+``CNT_PROTO_ERR``,           a step-0 page with a live tag, in the cycle in which
+IRQ_STATUS PROTO_ERR         the block takes its first beat
+``CNT_TIMEOUT``              a timer expiry, in the cycle in which the job ends
+                             TIMEOUT (Event cycles)
+IRQ_STATUS PACKET            the handshake of a status beat on ``m_axis``
+IRQ_STATUS COMMIT_DONE,      the end of a commit, which reaches ``PROF_STATUS``
+COMMIT_ERR                   and ``PROF_TIMING`` in the same cycle
+``STATUS`` live jobs,        up by one in the cycle of a job creation, down by one
+``PROF_STATUS`` live jobs    in the cycle of the handshake of the job's status beat
+===========================  ======================================================
+
+``STATUS.busy`` is the exception. It shows the cycle after the read's acceptance, so
+a read accepted in cycle A returns 1 when a decode runs in A + 1, that is, when
+``s <= A + 1 <= Y`` for a decode that starts in s and ends its last iteration at the
+end decision Y.
+
+A write of 1 to an ``IRQ_STATUS`` bit clears the events of the cycles before its
+execution. An event in the execution cycle sets the bit again, so it is kept.
+``irq_o`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE`` as they are in each cycle, so it
+rises in the cycle after an enabled event and falls in the cycle in which the clear
+or the new ``IRQ_ENABLE`` is taken (the cycle in which its BVALID is raised).
+
+For example, a page dropped with its first beat accepted by the port in cycle a and
+taken in a + 1 is seen by a ``CNT_PAGE_DROP`` read accepted in a + 1 or later, and
+not by one accepted in a.
+
 Event cycles
 ~~~~~~~~~~~~
 
