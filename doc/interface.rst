@@ -241,46 +241,48 @@ INPUT_ERROR, and is then treated as the first page of a read of its own. A wrong
 page length ends the job at the TLAST that shows it.
 
 Abort. Writing ``ABORT`` marks the job of the given tag, or every job. The mark
-reaches each such job that is live in the cycle in which the mark is set, including
-a job created in that cycle. A job that ends in its creation cycle (BAD_PROFILE or
-INPUT_ERROR) keeps its outcome. A job that waits for a read ends at once. A job
-whose read is loading or converting, or whose page waits for the core, ends once its
-data is discarded, which happens in the cycle after the mark is set. A channel page
-that such a job holds is free again in that cycle, so a read that waits for a page
-can start its conversion there. The input discards one read a cycle, the converting
-one first, and the queue of pages that wait for the core discards one page a cycle,
+reaches each such job that is live in the cycle in which the mark is set, including a
+job created in that cycle. A job that ends in its creation cycle (BAD_PROFILE or
+INPUT_ERROR) keeps its outcome. A job that waits for a read ends at once. A job whose
+read is loading or converting, or whose page waits for the core, ends once its data
+is discarded, which happens in the cycle after the mark is set. A channel page that
+such a job holds is free again in that cycle, so a read that waits for a page can
+start its conversion there. The input discards one read a cycle, the converting one
+first, and the queue of pages that wait for the core discards one page a cycle,
 oldest first and never in the cycle of an end decision. So when an abort of every job
 reaches a converting and a loading read, the loading one is discarded a cycle later,
 and when it reaches two pages that wait for the core, the second is discarded a cycle
-later. A page discard that falls on an end decision moves to the next cycle. A job whose decode starts in the cycle of the mark or
-earlier is in decode, and it stops at the next iteration end. The decode's end
-decision wins over an abort in the same cycle or later only if it finishes the job
-(success, or failure at the last allowed step). A failed decode that would request
-another read keeps the abort mark and ends ABORTED instead of queuing the request.
+later. A page discard that falls on an end decision moves to the next cycle. A job
+whose decode starts in the cycle of the mark or earlier is in decode, and it stops at
+the next iteration end. The decode's end decision wins over an abort in the same
+cycle or later only if it finishes the job (success, or failure at the last allowed
+step). A failed decode that would request another read keeps the abort mark and ends
+ABORTED instead of queuing the request.
 
 Timers. ``READ_TIMEOUT`` limits each read of step 1 or 2 from the queuing of its
 request until its last page is taken. This timer is frozen in every cycle in which the
 input stalls (see Strobe pages) and in every cycle in which the input loads a page of
 another job. ``WAIT_LIMIT`` limits the same interval, and for step 0 the interval
 from job creation to the last page, and it is never frozen. Either expiry ends the
-job TIMEOUT.
+job TIMEOUT. A response arriving in the cycle of the expiry wins, and so does a read
+that completes in that cycle. A value of 0 disables a timer.
 
 A page is loaded when the block writes it into the strobe-count memory as a page of a
 read. It freezes the read timers of the other jobs from the cycle after the block
 takes its first beat up to and including the cycle in which the load ends: the cycle
-in which the block takes the page's TLAST beat or a beat with a changed header, or the
-cycle in which the read is abandoned or discarded. The cycle in which the block takes
-the first beat is frozen as well when the page is the first page of its read (strobe
-0), but not for a later page of the same read. Gaps between the beats of a loaded page
-are frozen, and the cycles between two pages of a read are not. A page that is drained freezes nothing: a dropped page, a step-0
-page with a live tag, the page of a job that ends in its creation cycle, a page whose
-first beat is an error, and the rest of a page after its read is abandoned.
+in which the block takes the page's TLAST beat or a beat with a changed header, or
+the cycle in which the read is abandoned or discarded. The cycle in which the block
+takes the first beat is frozen as well when the page is the first page of its read
+(strobe 0), but not for a later page of the same read. Gaps between the beats of a
+loaded page are frozen, and the cycles between two pages of a read are not. A page
+that is drained freezes nothing: a dropped page, a step-0 page with a live tag, the
+page of a job that ends in its creation cycle, a page whose first beat is an error,
+and the rest of a page after its read is abandoned.
 
 For example, a step-1 read of tag 2 is loaded with its three pages back to back in
 cycles f to f + 215 while tag 7 waits for its read. The timer of tag 7 is frozen in
 cycles f to f + 71, counts in f + 72 and f + 144, and is frozen in f + 73 to f + 143
-and f + 145 to f + 215. A response arriving in the cycle of the expiry
-wins, and so does a read that completes in that cycle. A value of 0 disables a timer.
+and f + 145 to f + 215.
 
 Pages of an ended job. A page belongs to its read when the block takes its first beat
 no later than the cycle in which the job ends (for an abort, the cycle in which the
