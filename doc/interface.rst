@@ -493,8 +493,8 @@ COMMIT_ERR                   and ``PROF_TIMING`` in the same cycle
 
 ``STATUS.busy`` is the exception. It shows the cycle after the read's acceptance, so
 a read accepted in cycle A returns 1 when a decode runs in A + 1, that is, when
-``s <= A + 1 <= Y`` for a decode that starts in s and ends its last iteration at the
-end decision Y.
+``s <= A + 1 <= Y`` for a decode that starts in s and whose end decision is Y (after
+any wait for the output buffer).
 
 A write of 1 to an ``IRQ_STATUS`` bit clears the events of the cycles before its
 execution. An event in the execution cycle sets the bit again, so it is kept.
