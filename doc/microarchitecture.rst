@@ -99,6 +99,22 @@ words written by the speculative iteration before Y are never read again, becaus
 the next decode reads channel lists at first touches and treats C2V as empty in
 iteration 1.
 
+Decode settings
+---------------
+
+``vy_sched_ctrl`` takes the iteration limit of the read's step and both ``GAMMA``
+offsets in the cycle s in which a decode starts, and holds them until the next start.
+The offsets reach ``vy_vnp`` as ``gamma_ch`` and ``gamma_c2v`` from these registers,
+not from ``vy_regs``. The first read data of a decode arrives at s + 6 at the
+earliest (issue event at s + 2), and every stream event of the decode before it
+comes before that decode's end decision Y, which is at most s - 1. The last retire
+event that counts is ``R_last = Y - 12``, and what the speculative iteration after it
+writes is never read again (see Squash). A ``GAMMA`` write during a decode is therefore first used by
+the next decode, and a C2V list is expanded with the same offset when it is added to
+the posterior and when it is taken out again in the next iteration. In simulation,
+``vy_vnp`` checks that every read and retire between two squashes sees the same pair
+of offsets.
+
 Check node
 ----------
 

@@ -36,6 +36,9 @@ package vy_pkg;
   typedef logic [PostW-1:0] post_t;
   typedef logic signed [TblW-1:0] tbl_llr_t;
 
+  // Reset value of both GAMMA offsets, in the register file and the decode core
+  localparam llr_t GammaReset = 6'd8;
+
   // A message list: Nm distinct symbols, LLR of entry 0 is zero and not stored
   typedef struct packed {
     llr_t [Nm-1:1] llr;

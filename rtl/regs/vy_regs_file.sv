@@ -84,7 +84,6 @@ module vy_regs_file
   localparam int unsigned Step1Strobes = 3;
 
   localparam logic [IterW-1:0] IterMaxReset = 6'd10;
-  localparam llr_t GammaReset = 6'd8;
 
   function automatic logic [TableAw-1:0] table_addr(
       input logic [ProfW-1:0] prof, input logic [RowW-1:0] row, input logic [EdgeW-1:0] edge_idx);

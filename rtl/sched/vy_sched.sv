@@ -47,7 +47,11 @@ module vy_sched
   input  logic syn_valid_i,
   input  logic syn_zero_i,
   input  logic obuf_free_i,
-  output logic busy_o
+  output logic busy_o,
+
+  // Offsets of the running decode
+  output llr_t gamma_ch_o,
+  output llr_t gamma_c2v_o
 );
 
   `include "vy_assert.svh"
@@ -205,7 +209,9 @@ module vy_sched
     .start_dpar_o       (start_dpar),
     .kill_o             (kill),
     .prof_o             (dec_prof),
-    .cpage_o            (dec_cpage)
+    .cpage_o            (dec_cpage),
+    .gamma_ch_o         (gamma_ch_o),
+    .gamma_c2v_o        (gamma_c2v_o)
   );
 
   vy_sched_issue u_issue (

@@ -7,7 +7,7 @@ module vy_sched_ctrl
 (
   input logic clk_i,
   input logic rst_ni,
-  /* verilator lint_off UNUSEDSIGNAL */  // only the iteration limits are used here
+  /* verilator lint_off UNUSEDSIGNAL */  // only the iteration limits and offsets are used here
   input cfg_t cfg_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -38,7 +38,9 @@ module vy_sched_ctrl
   output logic             start_dpar_o,
   output logic             kill_o,
   output logic [ProfW-1:0] prof_o,
-  output logic             cpage_o
+  output logic             cpage_o,
+  output llr_t             gamma_ch_o,
+  output llr_t             gamma_c2v_o
 );
 
   `include "vy_assert.svh"
@@ -107,6 +109,8 @@ module vy_sched_ctrl
   logic             cpage_q;
   logic [IterW-1:0] limit_q;
   logic [IterW-1:0] limit;
+  llr_t             gamma_ch_q;
+  llr_t             gamma_c2v_q;
 
   always_comb begin
     unique case (queue_q[0].step)
@@ -127,6 +131,16 @@ module vy_sched_ctrl
       prof_q      <= queue_q[0].profile;
       cpage_q     <= queue_q[0].page;
       limit_q     <= limit;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gamma_ch_q  <= GammaReset;
+      gamma_c2v_q <= GammaReset;
+    end else if (start) begin
+      gamma_ch_q  <= cfg_i.gamma_ch;
+      gamma_c2v_q <= cfg_i.gamma_c2v;
     end
   end
 
@@ -225,6 +239,8 @@ module vy_sched_ctrl
   assign kill_o              = end_now;
   assign prof_o              = prof_q;
   assign cpage_o             = cpage_q;
+  assign gamma_ch_o          = gamma_ch_q;
+  assign gamma_c2v_o         = gamma_c2v_q;
 
   `VY_PROVE(a_queue_overflow, !rdy_valid_i || !queue_valid_q[QueueDepth-1] || start || |drop)
   `VY_PROVE(a_queue_order, queue_valid_q[0] || !queue_valid_q[1])

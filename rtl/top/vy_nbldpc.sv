@@ -118,6 +118,8 @@ module vy_nbldpc
   edge_t                       ret;
   col_rows_t                   ret_rows;
   logic                        squash;
+  llr_t                        dec_gamma_ch;
+  llr_t                        dec_gamma_c2v;
   logic                        rd_valid;
   edge_t                       rd_edge;
   postvec_t [Lanes-1:0]        rd_post;
@@ -305,7 +307,9 @@ module vy_nbldpc
     .syn_valid_i        (syn_valid),
     .syn_zero_i         (syn_zero),
     .obuf_free_i        (obuf_free),
-    .busy_o             (sched_busy)
+    .busy_o             (sched_busy),
+    .gamma_ch_o         (dec_gamma_ch),
+    .gamma_c2v_o        (dec_gamma_c2v)
   );
 
   vy_mem u_mem (
@@ -334,7 +338,8 @@ module vy_nbldpc
   vy_vnp u_vnp (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .cfg_i      (cfg),
+    .gamma_ch_i (dec_gamma_ch),
+    .gamma_c2v_i(dec_gamma_c2v),
     .squash_i   (squash),
     .rd_valid_i (rd_valid),
     .rd_edge_i  (rd_edge),

@@ -9,7 +9,8 @@ module vy_vnp
   // verilator lint_off SYNCASYNCNET // rst_ni also disables the assertions, that use is not a flop
   input logic rst_ni,
   // verilator lint_on SYNCASYNCNET
-  input cfg_t cfg_i,
+  input llr_t gamma_ch_i,
+  input llr_t gamma_c2v_i,
   input logic squash_i,
 
   input logic                 rd_valid_i,
@@ -101,8 +102,8 @@ module vy_vnp
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .squash_i   (squash_i),
-      .gamma_ch_i (cfg_i.gamma_ch),
-      .gamma_c2v_i(cfg_i.gamma_c2v),
+      .gamma_ch_i (gamma_ch_i),
+      .gamma_c2v_i(gamma_c2v_i),
       .rd_valid_i (rd_valid_i),
       .rd_use_ch_i(use_ch),
       .rd_no_c2v_i(rd_edge_i.iter_first),
@@ -119,13 +120,38 @@ module vy_vnp
     );
   end
 
-  // Only the offsets are used here
-  logic unused_cfg;
-
-  assign unused_cfg = ^{cfg_i.enable, cfg_i.epoch, cfg_i.iter_max, cfg_i.read_timeout,
-                        cfg_i.wait_limit, cfg_i.ofs_step2, cfg_i.ofs_step1, cfg_i.llr_step2,
-                        cfg_i.llr_step1, cfg_i.llr_step0};
-
   `VY_ASSERT(a_squash_idle, squash_i |-> !rd_valid_i && !ret_valid_i)
+
+  // The offsets change only at a decode start, which comes after the squash of the
+  // decode before, so every read and retire of one decode must see the same pair
+`ifndef SYNTHESIS
+  logic gamma_use;
+  logic gamma_used_q;
+  llr_t gamma_ch_seen_q;
+  llr_t gamma_c2v_seen_q;
+
+  assign gamma_use = rd_valid_i || ret_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gamma_used_q <= 1'b0;
+    end else if (squash_i) begin
+      gamma_used_q <= 1'b0;
+    end else if (gamma_use) begin
+      gamma_used_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gamma_use) begin
+      gamma_ch_seen_q  <= gamma_ch_i;
+      gamma_c2v_seen_q <= gamma_c2v_i;
+    end
+  end
+
+  `VY_ASSERT(
+      a_gamma_steady,
+      gamma_use && gamma_used_q |-> gamma_ch_i == gamma_ch_seen_q && gamma_c2v_i == gamma_c2v_seen_q)
+`endif
 
 endmodule

@@ -94,7 +94,9 @@ module vy_pages_harness
     .start_dpar_o       (),
     .kill_o             (),
     .prof_o             (),
-    .cpage_o            ()
+    .cpage_o            (),
+    .gamma_ch_o         (),
+    .gamma_c2v_o        ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

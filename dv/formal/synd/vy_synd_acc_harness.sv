@@ -70,7 +70,9 @@ module vy_synd_acc_harness
     .start_dpar_o       (),
     .kill_o             (kill),
     .prof_o             (),
-    .cpage_o            ()
+    .cpage_o            (),
+    .gamma_ch_o         (),
+    .gamma_c2v_o        ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
