@@ -88,6 +88,14 @@ Lane k of a window holds symbol ``(win + k) mod 64``. Memories are banked by
 so a window reads every bank once from one of two adjacent words, and the rotator
 turns bank order into lane order. C2V and V2C words are lane-local.
 
+The memories of bank b and lane b form one ``vy_mem_bank``, and ``vy_mem`` has sixteen
+of them. A bank holds the posterior RAM, both channel pages and the C2V RAM, with
+the page enables and the address select of the single-port channel RAMs. It
+registers the page of each read and returns that page's channel word. The pipelines,
+the rotators and the C2V write delay line stay in ``vy_mem``. With the ASAP7 macros a
+bank has eleven of them: four register files for the posterior, one RAM per channel
+page and five register files for C2V.
+
 Squash
 ------
 

@@ -3,7 +3,7 @@
 // order, so the lane-order words leave four cycles later. Posterior updates are
 // rotated back into bank order and written together with the C2V word seven
 // cycles after the retire event. Bank b holds symbol v of column c at word
-// 4c + floor(v / 16) where v mod 16 = b.
+// 4c + floor(v / 16) where v mod 16 = b, and its memories sit in vy_mem_bank.
 module vy_mem
   import vy_pkg::*;
 (
@@ -39,7 +39,6 @@ module vy_mem
 
   localparam int unsigned ShiftW = $clog2(Lanes);
   localparam int unsigned QuarterW = IdxW - ShiftW;
-  localparam int unsigned Pages = 2;
   localparam int unsigned WriteDelay = LatUpd + LatWrite;
   localparam int unsigned UpdStage = LatUpd - 1;
   localparam int unsigned LaneWordW = PostVecW + ListW;
@@ -162,64 +161,32 @@ module vy_mem
 
   assign post_we = post_valid_q[LatWrite-1] && !squash_i;
 
-  // Posterior banks
+  // Banks, each with the C2V words of its own lane
   postvec_t [Lanes-1:0] post_rdata;
+  list_t    [Lanes-1:0] ch_rdata;
+  list_t    [Lanes-1:0] c2v_rdata;
+  list_t    [Lanes-1:0] c2v_rdata_q;
 
-  for (genvar b = 0; b < Lanes; b++) begin : g_post
-    vy_ram_1r1w #(
-      .Words(PageWords),
-      .Width(PostVecW)
-    ) u_ram (
-      .clk_i  (clk_i),
-      .we_i   (post_we),
-      .waddr_i(post_words_q[b]),
-      .wdata_i(post_wdata[b]),
-      .re_i   (read_valid_q[0]),
-      .raddr_i(read_words_q[b]),
-      .rdata_o(post_rdata[b])
-    );
-  end
-
-  // Channel pages: one is read by the decode while vy_ingest fills the other
-  logic  [Pages-1:0]            ch_read;
-  logic  [Pages-1:0]            ch_write;
-  list_t [Pages-1:0][Lanes-1:0] ch_rdata;
-
-  for (genvar p = 0; p < Pages; p++) begin : g_page
-    assign ch_read[p]  = read_valid_q[0] && (read_edge_q[0].cpage == 1'(unsigned'(p)));
-    assign ch_write[p] = chw_valid_i && (chw_page_i == 1'(unsigned'(p)));
-
-    for (genvar b = 0; b < Lanes; b++) begin : g_bank
-      vy_ram_1p #(
-        .Words(PageWords),
-        .Width(ListW)
-      ) u_ram (
-        .clk_i  (clk_i),
-        .en_i   (ch_read[p] || ch_write[p]),
-        .we_i   (ch_write[p]),
-        .addr_i (ch_write[p] ? chw_addr_i : read_words_q[b]),
-        .wdata_i(chw_data_i[b]),
-        .rdata_o(ch_rdata[p][b])
-      );
-    end
-  end
-
-  // C2V words are lane-local
-  list_t [Lanes-1:0] c2v_rdata;
-  list_t [Lanes-1:0] c2v_rdata_q;
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_c2v
-    vy_ram_1r1w #(
-      .Words(C2vWords),
-      .Width(ListW)
-    ) u_ram (
-      .clk_i  (clk_i),
-      .we_i   (c2v_we),
-      .waddr_i(c2v_addr_q[WriteDelay-1]),
-      .wdata_i(c2v_data_q[WriteDelay-1][lane]),
-      .re_i   (read_valid_q[0]),
-      .raddr_i(read_edge_q[0].c2v_addr),
-      .rdata_o(c2v_rdata[lane])
+  for (genvar b = 0; b < Lanes; b++) begin : g_bank
+    vy_mem_bank u_bank (
+      .clk_i       (clk_i),
+      .read_i      (read_valid_q[0]),
+      .read_page_i (read_edge_q[0].cpage),
+      .read_word_i (read_words_q[b]),
+      .c2v_raddr_i (read_edge_q[0].c2v_addr),
+      .post_we_i   (post_we),
+      .post_waddr_i(post_words_q[b]),
+      .post_wdata_i(post_wdata[b]),
+      .chw_valid_i (chw_valid_i),
+      .chw_page_i  (chw_page_i),
+      .chw_addr_i  (chw_addr_i),
+      .chw_data_i  (chw_data_i[b]),
+      .c2v_we_i    (c2v_we),
+      .c2v_waddr_i (c2v_addr_q[WriteDelay-1]),
+      .c2v_wdata_i (c2v_data_q[WriteDelay-1][b]),
+      .post_rdata_o(post_rdata[b]),
+      .ch_rdata_o  (ch_rdata[b]),
+      .c2v_rdata_o (c2v_rdata[b])
     );
   end
 
@@ -229,7 +196,7 @@ module vy_mem
 
   always_comb begin
     for (int unsigned b = 0; b < Lanes; b++) begin
-      bank_word[b] = {post_rdata[b], ch_rdata[read_edge_q[1].cpage][b]};
+      bank_word[b] = {post_rdata[b], ch_rdata[b]};
     end
   end
 
@@ -276,7 +243,8 @@ module vy_mem
   `VY_ASSERT(a_upd_col, upd_valid_i |-> 32'(upd_edge_i.col) < NumCols)
   `VY_ASSERT(a_upd_aligned,
              upd_valid_i |-> c2v_valid_q[UpdStage] && c2v_addr_q[UpdStage] == upd_edge_i.c2v_addr)
-  `VY_ASSERT(a_ch_port_free, !(ch_read[0] && ch_write[0]) && !(ch_read[1] && ch_write[1]))
+  `VY_ASSERT(a_ch_port_free,
+             !(read_valid_q[0] && chw_valid_i && read_edge_q[0].cpage == chw_page_i))
 
   // A read whose data is used must not meet the write of its own word in the
   // same cycle, because the RAM would return the old word
