@@ -182,6 +182,25 @@ meet an output read.
 Input
 -----
 
+``vy_ingest`` is two modules and its selectors. ``vy_ingest_strobe`` holds the input
+register, the header checks, the read state and the strobe-count memory, and it runs
+the conversion of a complete read into a free channel page. ``vy_ingest_llr`` holds
+the region table of the read's step and turns each count word into 16 candidate
+costs per lane (stages A and B). The sixteen ``vy_sel6of16`` selectors in
+``vy_ingest`` keep the best six candidates of every symbol (stages C and D). The
+signals between the two modules come from registers or from a compare of them, so
+each module can be laid out alone under the unit constraints.
+
+==============  =====  ==============================================================
+signal          bits   meaning
+==============  =====  ==============================================================
+``counts``      384    Strobe counts of 128 bits, the RAM output of a conversion read.
+``half``        1      Which 64 of those bits stage A converts, from token A.
+``tbl_load``    1      First conversion cycle, in which the region table is sampled.
+``step``        2      Step of the read being converted.
+``cost``        1,536  Costs of the 16 candidates of every lane, to the selectors.
+==============  =====  ==============================================================
+
 ``vy_ingest`` puts every beat of ``s_axis`` into an input register before it looks
 at it. The header checks, job events and strobe-count writes work on the register's
 beat exactly as they would on a port beat, only one cycle later (T_in). TUSER and
@@ -291,7 +310,7 @@ array                             module           bits    why it is not a RAM
                                                            of 166 bits each, loaded whole every cycle.
 ``coarse_q``, ``data_o``          vy_rotate        1,792   The same in the write rotator, 16 lanes of
                                                            112 bits each.
-``cost_q``                        vy_ingest        1,536   Stage register of 16 lanes of 16 costs, which
+``cost_q``                        vy_ingest_llr    1,536   Stage register of 16 lanes of 16 costs, which
                                                            feeds the sixteen selectors in parallel.
 ``pos_edge_q``                    vy_sched_commit  1,440   Edge position of every row and column. The
                                                            scan reads all eight rows of a column in the

@@ -8,6 +8,8 @@ regs/vy_regs_pkg.sv
 regs/vy_regs_axil.sv
 regs/vy_regs_file.sv
 regs/vy_regs.sv
+ingest/vy_ingest_strobe.sv
+ingest/vy_ingest_llr.sv
 ingest/vy_ingest.sv
 rrc/vy_rrc_fifo.sv
 rrc/vy_rrc.sv
