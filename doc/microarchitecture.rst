@@ -217,8 +217,23 @@ marks together with the abort that arrives in its own cycle (``abort_now``), so 
 mark set in the cycle of an iteration end counts there, as it does at the end
 decision in ``vy_rrc``.
 
-Read requests and status-only completions leave ``vy_rrc`` through two FIFOs of tags
-(``vy_rrc_fifo``), each as deep as there are tags. A FIFO takes any set of tags in
+``vy_rrc`` is three modules. ``vy_rrc`` itself holds the job contexts and applies
+the events of a cycle to each job in a fixed order. ``vy_rrc_timer`` holds the read
+and wait timers of every job and flags the jobs that have expired, and ``vy_rrc``
+ends at most one of them per cycle, the lowest tag first. ``vy_rrc_queue`` holds the
+request and status-only queues and the two output registers. It takes the jobs that
+end, the requests that are pending and outstanding after the events of the cycle,
+and the context fields that go into a request or a status-only completion.
+
+Both timers restart when a job is created and when its decode ends with a retry.
+They count while the job waits for its read or loads it, and both stop at their
+maximum. The read timer stops in the cycles in which the input stalls or carries a
+read of another job, so it measures only the time the job's own read could have
+moved. A job expires when its wait timer reaches ``WAIT_LIMIT``, or after step 0
+when its read timer reaches ``READ_TIMEOUT``. A limit of zero turns its check off.
+
+Read requests and status-only completions leave ``vy_rrc_queue`` through two FIFOs of
+tags (``vy_rrc_fifo``), each as deep as there are tags. A FIFO takes any set of tags in
 one cycle and writes them at the tail lowest tag first, at slot ``tail + rank``,
 where the rank of a tag is the number of lower tags pushed with it. The head is read
 through the head pointer, so nothing on the issue path searches the tags. Each tag
@@ -300,6 +315,6 @@ array                             module           bits    why it is not a RAM
                                                            would use a macro.
 ================================  ===============  ======  ==============================================
 
-The timers of ``vy_rrc`` (``read_timer_q`` and ``wait_timer_q``, 32 tags of 32 bits)
+The timers of ``vy_rrc_timer`` (``read_timer_q`` and ``wait_timer_q``, 32 tags of 32 bits)
 are exactly 1,024 bits each. Every tag's timer counts in every cycle, so they stay in
 flops.

@@ -10,6 +10,8 @@ regs/vy_regs_file.sv
 regs/vy_regs.sv
 ingest/vy_ingest.sv
 rrc/vy_rrc_fifo.sv
+rrc/vy_rrc_timer.sv
+rrc/vy_rrc_queue.sv
 rrc/vy_rrc.sv
 sched/vy_sched.sv
 sched/vy_sched_commit.sv

@@ -1,60 +1,60 @@
-// Job contexts, read requests and responses. Each tag follows a job from creation
-// through its reads and decodes until its packet has left, and all events that touch
-// a job in one cycle are applied to it in a fixed order. Read requests and
-// status-only completions leave through FIFOs of tags in the order they were queued,
-// and a request is queued only once it can be sent.
+// Job contexts of the decoder. Each tag follows a job from creation through its reads
+// and decodes until its packet has left, and all events that touch a job in one cycle
+// are applied to it in a fixed order. The read timers of every job are kept in
+// vy_rrc_timer, and read requests and status-only completions leave through the
+// queues of vy_rrc_queue.
 module vy_rrc
   import vy_pkg::*;
 #(
-  parameter int unsigned Tags = NumTags
+    parameter int unsigned Tags = NumTags
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input cfg_t cfg_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
 
-  input  ingest_ev_t                       ingest_ev_i,
-  input  logic                             conv_release_i,
-  input  logic       [TagW-1:0]            conv_release_tag_i,
-  input  logic                             in_stall_i,
-  input  logic                             in_busy_i,
-  input  logic       [TagW-1:0]            in_tag_i,
-  output logic                             timeout_o,
-  output logic       [TagW-1:0]            timeout_tag_o,
-  output logic       [Tags-1:0]            job_live_o,
-  output logic       [Tags-1:0]            job_expect_o,
-  output logic       [Tags-1:0][StepW-1:0] job_step_o,
-  output logic       [Tags-1:0]            job_abort_o,
+    input  ingest_ev_t                       ingest_ev_i,
+    input  logic                             conv_release_i,
+    input  logic       [TagW-1:0]            conv_release_tag_i,
+    input  logic                             in_stall_i,
+    input  logic                             in_busy_i,
+    input  logic       [TagW-1:0]            in_tag_i,
+    output logic                             timeout_o,
+    output logic       [TagW-1:0]            timeout_tag_o,
+    output logic       [Tags-1:0]            job_live_o,
+    output logic       [Tags-1:0]            job_expect_o,
+    output logic       [Tags-1:0][StepW-1:0] job_step_o,
+    output logic       [Tags-1:0]            job_abort_o,
 
-  input  logic                dec_start_i,
-  input  logic     [TagW-1:0] dec_start_tag_i,
-  input  logic                dec_end_valid_i,
-  input  dec_end_t            dec_end_i,
-  input  logic                wait_release_i,
-  input  logic     [TagW-1:0] wait_release_tag_i,
-  output logic     [Tags-1:0] abort_mark_o,
-  output logic     [Tags-1:0] abort_now_o,
+    input  logic                dec_start_i,
+    input  logic     [TagW-1:0] dec_start_tag_i,
+    input  logic                dec_end_valid_i,
+    input  dec_end_t            dec_end_i,
+    input  logic                wait_release_i,
+    input  logic     [TagW-1:0] wait_release_tag_i,
+    output logic     [Tags-1:0] abort_mark_o,
+    output logic     [Tags-1:0] abort_now_o,
 
-  input logic            abort_valid_i,
-  input logic            abort_all_i,
-  input logic [TagW-1:0] abort_tag_i,
+    input logic            abort_valid_i,
+    input logic            abort_all_i,
+    input logic [TagW-1:0] abort_tag_i,
 
-  output logic                 job_release_o,
-  output logic [    ProfW-1:0] job_release_prof_o,
-  output logic [NumEvents-1:0] event_o,
-  output logic [       TagW:0] live_jobs_o,
+    output logic                 job_release_o,
+    output logic [    ProfW-1:0] job_release_prof_o,
+    output logic [NumEvents-1:0] event_o,
+    output logic [       TagW:0] live_jobs_o,
 
-  output logic    rd_req_valid_o,
-  input  logic    rd_req_ready_i,
-  output rd_req_t rd_req_o,
-  input  logic    rd_rsp_valid_i,
-  output logic    rd_rsp_ready_o,
-  input  rd_rsp_t rd_rsp_i,
+    output logic    rd_req_valid_o,
+    input  logic    rd_req_ready_i,
+    output rd_req_t rd_req_o,
+    input  logic    rd_rsp_valid_i,
+    output logic    rd_rsp_ready_o,
+    input  rd_rsp_t rd_rsp_i,
 
-  output logic                    so_valid_o,
-  input  logic                    so_ready_i,
-  output status_only_t            so_o,
-  input  logic                    pkt_done_i,
-  input  logic         [TagW-1:0] pkt_done_tag_i
+    output logic                    so_valid_o,
+    input  logic                    so_ready_i,
+    output status_only_t            so_o,
+    input  logic                    pkt_done_i,
+    input  logic         [TagW-1:0] pkt_done_tag_i
 );
 
   `include "vy_assert.svh"
@@ -62,7 +62,6 @@ module vy_rrc
   // verilator lint_off SYNCASYNCNET  // rst_ni also disables the assertions, that use is not a flop
 
   localparam int unsigned TimerW = 32;
-  localparam int unsigned Step1Strobes = 3;
   localparam int unsigned LiveW = TagW + 1;
 
   typedef enum logic [2:0] {
@@ -75,82 +74,84 @@ module vy_rrc
   } job_state_e;
 
   // Job contexts
-  job_state_e   [ Tags-1:0]             state_q;
-  job_state_e   [ Tags-1:0]             state_d;
-  logic         [ Tags-1:0][ StepW-1:0] step_q;
-  logic         [ Tags-1:0][ StepW-1:0] step_d;
-  logic         [ Tags-1:0][ StepW-1:0] last_q;
-  logic         [ Tags-1:0][ StepW-1:0] last_d;
-  logic         [ Tags-1:0][ ProfW-1:0] prof_q;
-  logic         [ Tags-1:0][ ProfW-1:0] prof_d;
-  logic         [ Tags-1:0]             mark_q;
-  logic         [ Tags-1:0]             mark_d;
-  outcome_e     [ Tags-1:0]             outcome_q;
-  outcome_e     [ Tags-1:0]             outcome_d;
-  logic         [ Tags-1:0]             req_pend_q;
-  logic         [ Tags-1:0]             req_pend_d;
-  logic         [ Tags-1:0]             sent_q;
-  logic         [ Tags-1:0]             sent_d;
-  logic         [ Tags-1:0][TimerW-1:0] read_timer_q;
-  logic         [ Tags-1:0][TimerW-1:0] read_timer_d;
-  logic         [ Tags-1:0][TimerW-1:0] wait_timer_q;
-  logic         [ Tags-1:0][TimerW-1:0] wait_timer_d;
+  job_state_e [ Tags-1:0]             state_q;
+  job_state_e [ Tags-1:0]             state_d;
+  logic       [ Tags-1:0][ StepW-1:0] step_q;
+  logic       [ Tags-1:0][ StepW-1:0] step_d;
+  logic       [ Tags-1:0][ StepW-1:0] last_q;
+  logic       [ Tags-1:0][ StepW-1:0] last_d;
+  logic       [ Tags-1:0][ ProfW-1:0] prof_q;
+  logic       [ Tags-1:0][ ProfW-1:0] prof_d;
+  logic       [ Tags-1:0]             mark_q;
+  logic       [ Tags-1:0]             mark_d;
+  outcome_e   [ Tags-1:0]             outcome_q;
+  outcome_e   [ Tags-1:0]             outcome_d;
+  logic       [ Tags-1:0]             req_pend_q;
+  logic       [ Tags-1:0]             req_pend_d;
+  logic       [ Tags-1:0]             sent_q;
+  logic       [ Tags-1:0]             sent_d;
 
   // Outstanding requests, kept past the end of their job
-  logic         [ Tags-1:0]             out_q;
-  logic         [ Tags-1:0]             out_d;
-  logic         [ Tags-1:0][EpochW-1:0] out_epoch_q;
-  logic         [ Tags-1:0][EpochW-1:0] out_epoch_d;
-  logic         [ Tags-1:0]             out_cur_q;
-  logic         [ Tags-1:0]             out_cur_d;
-  logic         [ Tags-1:0]             out_done_q;
-  logic         [ Tags-1:0]             out_done_d;
+  logic       [ Tags-1:0]             out_q;
+  logic       [ Tags-1:0]             out_d;
+  logic       [ Tags-1:0][EpochW-1:0] out_epoch_q;
+  logic       [ Tags-1:0][EpochW-1:0] out_epoch_d;
+  logic       [ Tags-1:0]             out_cur_q;
+  logic       [ Tags-1:0]             out_cur_d;
+  logic       [ Tags-1:0]             out_done_q;
+  logic       [ Tags-1:0]             out_done_d;
 
-  // Queues: a tag is written into its FIFO the cycle after it is queued, and a
-  // request stays live until it is presented or its job ends
-  logic         [ Tags-1:0]             req_live_q;
-  logic         [ Tags-1:0]             req_live_d;
-  logic         [ Tags-1:0]             req_join_q;
-  logic         [ Tags-1:0]             req_join_d;
-  logic         [ Tags-1:0]             so_join_q;
-  logic         [ Tags-1:0]             so_join_d;
-
-  // Output registers
-  logic                                 req_valid_q;
-  logic                                 req_valid_d;
-  rd_req_t                              req_q;
-  rd_req_t                              req_d;
-  logic                                 req_cur_q;
-  logic                                 req_cur_d;
-  logic                                 so_valid_q;
-  logic                                 so_valid_d;
-  status_only_t                         so_q;
-  status_only_t                         so_d;
-  logic         [LiveW-1:0]             live_q;
-  logic         [LiveW-1:0]             live_d;
+  // Request at the port still belongs to a live read of its job
+  logic                               req_cur_q;
+  logic                               req_cur_d;
+  logic       [LiveW-1:0]             live_q;
+  logic       [LiveW-1:0]             live_d;
 
   // Response classification
-  logic                                 rsp_match;
-  logic                                 rsp_close;
-  logic                                 rsp_err;
+  logic                               rsp_match;
+  logic                               rsp_close;
+  logic                               rsp_err;
 
   assign rd_rsp_ready_o = rst_ni;
   assign rsp_match = out_q[rd_rsp_i.tag] && (rd_rsp_i.epoch == out_epoch_q[rd_rsp_i.tag]);
   assign rsp_close = rd_rsp_valid_i && rsp_match;
   assign rsp_err = rsp_close && rd_rsp_i.error;
 
-  // Timer expiry, one job per cycle and none while an error response needs the abandon port
+  // Timers
+  logic [Tags-1:0] restart;
+  logic [Tags-1:0] reading;
+  logic [Tags-1:0] retry;
   logic [Tags-1:0] expired;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Tags; t++) begin
+      reading[t] = (state_q[t] == JobWait) || (state_q[t] == JobLoad);
+      retry[t]   = (step_q[t] != '0);
+    end
+  end
+
+  vy_rrc_timer #(
+      .Tags  (Tags),
+      .TimerW(TimerW)
+  ) u_timer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .wait_limit_i  (cfg_i.wait_limit),
+      .read_timeout_i(cfg_i.read_timeout),
+      .restart_i     (restart),
+      .reading_i     (reading),
+      .retry_i       (retry),
+      .in_stall_i    (in_stall_i),
+      .in_busy_i     (in_busy_i),
+      .in_tag_i      (in_tag_i),
+      .expired_o     (expired)
+  );
+
+  // Timer expiry, one job per cycle and none while an error response needs the abandon port
   logic            expire_valid;
   logic [TagW-1:0] expire_tag;
 
   always_comb begin
-    for (int unsigned t = 0; t < Tags; t++) begin
-      expired[t] = ((state_q[t] == JobWait) || (state_q[t] == JobLoad)) &&
-          (((cfg_i.wait_limit != '0) && (wait_timer_q[t] >= cfg_i.wait_limit)) ||
-           ((step_q[t] != '0) && (cfg_i.read_timeout != '0) &&
-            (read_timer_q[t] >= cfg_i.read_timeout)));
-    end
     expire_valid = 1'b0;
     expire_tag   = '0;
     for (int unsigned t = 0; t < Tags; t++) begin
@@ -164,46 +165,34 @@ module vy_rrc
     end
   end
 
-  // Request and status-only FIFOs. A cancelled request is dropped at the head
-  // without being presented, and that takes the cycle.
-  logic            req_fifo_valid;
-  logic [TagW-1:0] req_tag;
-  logic [Tags-1:0] req_in_q;
-  logic            req_drop;
+  // Request and status-only queues
+  logic [Tags-1:0] job_end;
   logic            req_load;
-  logic            req_pop;
-  logic            so_fifo_valid;
-  logic [TagW-1:0] so_tag;
-  logic [Tags-1:0] so_in_q;
-  logic            so_load;
+  logic [TagW-1:0] req_tag;
 
-  assign req_drop = req_fifo_valid && !req_live_q[req_tag];
-  assign req_load = req_fifo_valid && req_live_q[req_tag] && (!req_valid_q || rd_req_ready_i);
-  assign req_pop  = req_drop || req_load;
-  assign so_load  = so_fifo_valid && (!so_valid_q || so_ready_i);
-
-  vy_rrc_fifo #(
-    .Tags(Tags)
-  ) u_req_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (req_join_q),
-    .pop_i       (req_pop),
-    .head_valid_o(req_fifo_valid),
-    .head_o      (req_tag),
-    .held_o      (req_in_q)
-  );
-
-  vy_rrc_fifo #(
-    .Tags(Tags)
-  ) u_so_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (so_join_q),
-    .pop_i       (so_load),
-    .head_valid_o(so_fifo_valid),
-    .head_o      (so_tag),
-    .held_o      (so_in_q)
+  vy_rrc_queue #(
+      .Tags(Tags)
+  ) u_queue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .epoch_i       (cfg_i.epoch),
+      .ofs_step1_i   (cfg_i.ofs_step1),
+      .ofs_step2_i   (cfg_i.ofs_step2),
+      .job_end_i     (job_end),
+      .req_pend_i    (req_pend_d),
+      .req_out_i     (out_d),
+      .step_next_i   (step_d),
+      .step_i        (step_q),
+      .outcome_i     (outcome_q),
+      .profile_i     (prof_q),
+      .req_load_o    (req_load),
+      .req_tag_o     (req_tag),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_req_o      (rd_req_o),
+      .so_valid_o    (so_valid_o),
+      .so_ready_i    (so_ready_i),
+      .so_o          (so_o)
   );
 
   // Job events in order: creation, input side, holders, abort, end decision,
@@ -219,11 +208,9 @@ module vy_rrc
     mark_d             = mark_q;
     outcome_d          = outcome_q;
     req_pend_d         = req_pend_q;
-    req_live_d         = req_live_q;
-    so_join_d          = '0;
+    job_end            = '0;
     sent_d             = sent_q;
-    read_timer_d       = read_timer_q;
-    wait_timer_d       = wait_timer_q;
+    restart            = '0;
     out_d              = out_q;
     out_epoch_d        = out_epoch_q;
     out_cur_d          = out_cur_q;
@@ -241,24 +228,22 @@ module vy_rrc
     for (int unsigned t = 0; t < Tags; t++) begin
       logic       ended;
       outcome_e   end_outcome;
-      logic       restart;
       logic       abandon;
       job_state_e st;
 
       ended       = 1'b0;
       end_outcome = OutAborted;
-      restart     = 1'b0;
       abandon     = 1'b0;
       st          = state_q[t];
 
       // Creation, a failed step-0 page ends the new job at once
       if (ingest_ev_i.create && (ingest_ev_i.tag == TagW'(t))) begin
-        st        = JobLoad;
-        step_d[t] = '0;
-        last_d[t] = ingest_ev_i.last_step;
-        prof_d[t] = ingest_ev_i.profile;
-        mark_d[t] = 1'b0;
-        restart   = 1'b1;
+        st         = JobLoad;
+        step_d[t]  = '0;
+        last_d[t]  = ingest_ev_i.last_step;
+        prof_d[t]  = ingest_ev_i.profile;
+        mark_d[t]  = 1'b0;
+        restart[t] = 1'b1;
         if (ingest_ev_i.bad_profile) begin
           ended       = 1'b1;
           end_outcome = OutBadProfile;
@@ -323,7 +308,7 @@ module vy_rrc
           step_d[t]     = step_q[t] + 1'b1;
           req_pend_d[t] = 1'b1;
           sent_d[t]     = 1'b0;
-          restart       = 1'b1;
+          restart[t]    = 1'b1;
         end
       end
 
@@ -353,12 +338,11 @@ module vy_rrc
       if (ended) begin
         st            = JobEnd;
         outcome_d[t]  = end_outcome;
-        so_join_d[t]  = 1'b1;
+        job_end[t]    = 1'b1;
         req_pend_d[t] = 1'b0;
-        req_live_d[t] = 1'b0;
         sent_d[t]     = 1'b0;
         out_cur_d[t]  = 1'b0;
-        if (req_valid_q && (req_q.tag == TagW'(t))) begin
+        if (rd_req_valid_o && (rd_req_o.tag == TagW'(t))) begin
           req_cur_d = 1'b0;
         end
       end
@@ -368,16 +352,15 @@ module vy_rrc
       end
 
       // Request accepted by the channel controller
-      if (req_valid_q && rd_req_ready_i && (req_q.tag == TagW'(t))) begin
+      if (rd_req_valid_o && rd_req_ready_i && (rd_req_o.tag == TagW'(t))) begin
         out_d[t]       = 1'b1;
-        out_epoch_d[t] = req_q.epoch;
+        out_epoch_d[t] = rd_req_o.epoch;
         out_cur_d[t]   = req_cur_d && (st == JobWait);
         out_done_d[t]  = 1'b0;
         sent_d[t]      = req_cur_d && (st == JobWait);
       end
       if (req_load && (req_tag == TagW'(t))) begin
         req_pend_d[t] = 1'b0;
-        req_live_d[t] = 1'b0;
       end
 
       // Packet left, the tag is free again
@@ -388,19 +371,6 @@ module vy_rrc
         job_release_prof_o = prof_q[t];
       end
 
-      // Read timer frozen while the input stalls or carries another read
-      if (restart) begin
-        read_timer_d[t] = '0;
-        wait_timer_d[t] = '0;
-      end else if ((state_q[t] == JobWait) || (state_q[t] == JobLoad)) begin
-        if (wait_timer_q[t] != '1) begin
-          wait_timer_d[t] = wait_timer_q[t] + 1'b1;
-        end
-        if (!in_stall_i && !(in_busy_i && (in_tag_i != TagW'(t))) && (read_timer_q[t] != '1)) begin
-          read_timer_d[t] = read_timer_q[t] + 1'b1;
-        end
-      end
-
       state_d[t] = st;
     end
 
@@ -408,100 +378,39 @@ module vy_rrc
       req_cur_d = (state_d[req_tag] == JobWait);
     end
     live_d = live_q + LiveW'(ingest_ev_i.create) - LiveW'(job_release_o);
-
-    // A request joins the queue once nothing of its tag is outstanding, waits at the
-    // port or sits cancelled in the FIFO
-    for (int unsigned t = 0; t < Tags; t++) begin
-      req_join_d[t] = req_pend_d[t] && !req_live_d[t] && !out_d[t] &&
-          !(req_valid_q && (req_q.tag == TagW'(t))) &&
-          !(req_in_q[t] && !(req_pop && (req_tag == TagW'(t)))) && !req_join_q[t];
-      if (req_join_d[t]) begin
-        req_live_d[t] = 1'b1;
-      end
-    end
-  end
-
-  // Output registers
-  always_comb begin
-    req_valid_d = req_valid_q;
-    req_d       = req_q;
-    if (req_valid_q && rd_req_ready_i) begin
-      req_valid_d = 1'b0;
-    end
-    if (req_load) begin
-      req_valid_d = 1'b1;
-      req_d       = '0;
-      req_d.tag   = req_tag;
-      req_d.step  = step_d[req_tag];
-      req_d.epoch = cfg_i.epoch;
-      if (step_d[req_tag] == StepW'(1)) begin
-        for (int unsigned k = 0; k < Step1Strobes; k++) begin
-          req_d.offset[k] = cfg_i.ofs_step1[k];
-        end
-      end else begin
-        req_d.offset = cfg_i.ofs_step2;
-      end
-    end
-
-    so_valid_d = so_valid_q;
-    so_d       = so_q;
-    if (so_valid_q && so_ready_i) begin
-      so_valid_d = 1'b0;
-    end
-    if (so_load) begin
-      so_valid_d   = 1'b1;
-      so_d.tag     = so_tag;
-      so_d.outcome = outcome_q[so_tag];
-      so_d.step    = step_q[so_tag];
-      so_d.profile = prof_q[so_tag];
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= {Tags{JobFree}};
-      mark_q      <= '0;
-      req_pend_q  <= '0;
-      req_live_q  <= '0;
-      req_join_q  <= '0;
-      so_join_q   <= '0;
-      sent_q      <= '0;
-      out_q       <= '0;
-      out_cur_q   <= '0;
-      out_done_q  <= '0;
-      req_valid_q <= 1'b0;
-      req_cur_q   <= 1'b0;
-      so_valid_q  <= 1'b0;
-      live_q      <= '0;
+      state_q    <= {Tags{JobFree}};
+      mark_q     <= '0;
+      req_pend_q <= '0;
+      sent_q     <= '0;
+      out_q      <= '0;
+      out_cur_q  <= '0;
+      out_done_q <= '0;
+      req_cur_q  <= 1'b0;
+      live_q     <= '0;
     end else begin
-      state_q     <= state_d;
-      mark_q      <= mark_d;
-      req_pend_q  <= req_pend_d;
-      req_live_q  <= req_live_d;
-      req_join_q  <= req_join_d;
-      so_join_q   <= so_join_d;
-      sent_q      <= sent_d;
-      out_q       <= out_d;
-      out_cur_q   <= out_cur_d;
-      out_done_q  <= out_done_d;
-      req_valid_q <= req_valid_d;
-      req_cur_q   <= req_cur_d;
-      so_valid_q  <= so_valid_d;
-      live_q      <= live_d;
+      state_q    <= state_d;
+      mark_q     <= mark_d;
+      req_pend_q <= req_pend_d;
+      sent_q     <= sent_d;
+      out_q      <= out_d;
+      out_cur_q  <= out_cur_d;
+      out_done_q <= out_done_d;
+      req_cur_q  <= req_cur_d;
+      live_q     <= live_d;
     end
   end
 
   // Context payload, only meaningful while the state says so
   always_ff @(posedge clk_i) begin
-    step_q       <= step_d;
-    last_q       <= last_d;
-    prof_q       <= prof_d;
-    outcome_q    <= outcome_d;
-    read_timer_q <= read_timer_d;
-    wait_timer_q <= wait_timer_d;
-    out_epoch_q  <= out_epoch_d;
-    req_q        <= req_d;
-    so_q         <= so_d;
+    step_q      <= step_d;
+    last_q      <= last_d;
+    prof_q      <= prof_d;
+    outcome_q   <= outcome_d;
+    out_epoch_q <= out_epoch_d;
   end
 
   // Outputs
@@ -512,9 +421,9 @@ module vy_rrc
     end
   end
 
-  assign job_step_o     = step_q;
-  assign job_abort_o    = mark_q;
-  assign abort_mark_o   = mark_q;
+  assign job_step_o   = step_q;
+  assign job_abort_o  = mark_q;
+  assign abort_mark_o = mark_q;
 
   // Marks as the end decision sees them, with an abort that arrives in its cycle
   always_comb begin
@@ -522,11 +431,7 @@ module vy_rrc
       abort_now_o[t] = mark_q[t] || (abort_valid_i && (abort_all_i || (abort_tag_i == TagW'(t))));
     end
   end
-  assign live_jobs_o    = live_q;
-  assign rd_req_valid_o = req_valid_q;
-  assign rd_req_o       = req_q;
-  assign so_valid_o     = so_valid_q;
-  assign so_o           = so_q;
+  assign live_jobs_o = live_q;
 
   always_comb begin
     event_o               = '0;
@@ -549,10 +454,6 @@ module vy_rrc
     cfg_i
   };
 
-  // Handshakes
-  `VY_ASSERT_HANDSHAKE(a_req, rd_req_valid_o, rd_req_ready_i, rd_req_o)
-  `VY_ASSERT_HANDSHAKE(a_so, so_valid_o, so_ready_i, so_o)
-
   // Job protocol
   `VY_ASSERT(a_create_free, ingest_ev_i.create |-> state_q[ingest_ev_i.tag] == JobFree)
   `VY_ASSERT(a_read_start_wait,
@@ -571,40 +472,31 @@ module vy_rrc
       dec_end_valid_i && !dec_end_i.emit && !dec_end_i.aborted |-> step_q[dec_end_i.tag] < last_q[dec_end_i.tag])
   `VY_ASSERT(a_req_step, rd_req_valid_o |-> rd_req_o.step != '0)
 
-  // Queues
-  `VY_PROVE(a_req_pop_ready, !(req_fifo_valid && rd_req_ready_i) || req_pop)
-  `VY_PROVE(a_req_join_apart, (req_join_q & req_in_q) == '0)
-  `VY_PROVE(a_req_port_tag, !req_valid_q || ((32'(req_q.tag) < Tags) && !out_q[req_q.tag]))
+  // Request at the port
+  `VY_PROVE(a_req_port_tag, !rd_req_valid_o || ((32'(rd_req_o.tag) < Tags) && !out_q[rd_req_o.tag]))
   `VY_PROVE(
       a_req_port_cur,
-      !(req_valid_q && req_cur_q) || ((state_q[req_q.tag] == JobWait) && !req_pend_q[req_q.tag] && !sent_q[req_q.tag] && (req_q.step == step_q[req_q.tag])))
-  `VY_PROVE(a_so_port_tag, !so_valid_q || (32'(so_q.tag) < Tags))
-  `VY_PROVE(a_so_join_apart, (so_join_q & so_in_q) == '0)
+      !(rd_req_valid_o && req_cur_q) || ((state_q[rd_req_o.tag] == JobWait) && !req_pend_q[rd_req_o.tag] && !sent_q[rd_req_o.tag] && (rd_req_o.step == step_q[rd_req_o.tag])))
 
 `ifndef SYNTHESIS
-  // Both outputs hold their payload until it is accepted
-  logic         req_hold_q;
-  rd_req_t      req_held_q;
-  logic         so_hold_q;
-  status_only_t so_held_q;
+  // Queue state
+  logic [Tags-1:0] req_live_q;
+  logic [Tags-1:0] req_join_q;
+  logic [Tags-1:0] req_in_q;
+  logic [Tags-1:0] so_join_q;
+  logic [Tags-1:0] so_in_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_hold_q <= 1'b0;
-      so_hold_q  <= 1'b0;
-    end else begin
-      req_hold_q <= rd_req_valid_o && !rd_req_ready_i;
-      so_hold_q  <= so_valid_o && !so_ready_i;
-    end
-  end
+  assign req_live_q = u_queue.req_live_q;
+  assign req_join_q = u_queue.req_join_q;
+  assign req_in_q   = u_queue.req_in_q;
+  assign so_join_q  = u_queue.so_join_q;
+  assign so_in_q    = u_queue.so_in_q;
 
-  always_ff @(posedge clk_i) begin
-    req_held_q <= rd_req_o;
-    so_held_q  <= so_o;
-  end
-
-  `VY_PROVE(a_req_held, !req_hold_q || (rd_req_valid_o && (rd_req_o == req_held_q)))
-  `VY_PROVE(a_so_held, !so_hold_q || (so_valid_o && (so_o == so_held_q)))
+  // The top-level cover points read the request FIFO here, so we keep its name
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic req_fifo_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign req_fifo_valid = u_queue.req_fifo_valid;
 
   // Request queue state of every tag
   logic [Tags-1:0] req_waiting;
@@ -612,7 +504,7 @@ module vy_rrc
 
   always_comb begin
     for (int unsigned t = 0; t < Tags; t++) begin
-      req_waiting[t] = req_pend_q[t] && !out_q[t] && !(req_valid_q && (req_q.tag == TagW'(t)));
+      req_waiting[t] = req_pend_q[t] && !out_q[t] && !(rd_req_valid_o && (rd_req_o.tag == TagW'(t)));
       req_queue_ok[t] = (!req_live_q[t] || (req_waiting[t] && (req_join_q[t] != req_in_q[t]))) &&
           (!req_pend_q[t] || ((state_q[t] == JobWait) && !sent_q[t])) &&
           (!req_waiting[t] || req_in_q[t] || req_live_q[t]) &&
@@ -659,33 +551,6 @@ module vy_rrc
   // At most one outstanding request per tag
   `VY_PROVE(a_one_outstanding, !rd_req_valid_o || !port_out_q[rd_req_o.tag])
   `VY_PROVE(a_out_ports, port_out_ok == '1)
-
-  // Progress: with the request port ready, a queued request is presented within
-  // Tags + 2 cycles, one in the join register, at most Tags in the FIFO, one to load
-  localparam int unsigned WaitW = ((Tags > 1) ? $clog2(Tags) : 1) + 2;
-
-  logic [Tags-1:0][WaitW-1:0] req_wait_q;
-  logic [Tags-1:0]            req_wait_ok;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_wait_q <= '0;
-    end else begin
-      for (int unsigned t = 0; t < Tags; t++) begin
-        req_wait_q[t] <= (req_live_q[t] && rd_req_ready_i) ? req_wait_q[t] + 1'b1 : '0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned t = 0; t < Tags; t++) begin
-      req_wait_ok[t] = !req_live_q[t] ||
-          (req_join_q[t] && (req_wait_q[t] == '0)) ||
-          (req_in_q[t] && (32'(req_wait_q[t]) + 32'(u_req_fifo.position[t]) <= Tags));
-    end
-  end
-
-  `VY_PROVE(a_req_progress, req_wait_ok == '1)
 
   // Job lifecycle as seen at the ports: a tag is live from its creation until its
   // status beat is accepted, and its job ends exactly once in between, either with a
@@ -759,7 +624,7 @@ module vy_rrc
         if (ingest_ev_i.create && (ingest_ev_i.tag == TagW'(t))) begin
           port_live_q[t] <= 1'b1;
         end
-        if (so_join_d[t]) begin
+        if (job_end[t]) begin
           port_status_q[t] <= 1'b1;
         end
         if (dec_end_valid_i && dec_end_i.emit && (dec_end_i.tag == TagW'(t))) begin
@@ -787,7 +652,7 @@ module vy_rrc
 
       creating = ingest_ev_i.create && (ingest_ev_i.tag == TagW'(t));
       ended = port_emit_q[t] || port_status_q[t];
-      stages   = int'(so_join_q[t]) + int'(so_in_q[t]) + int'(so_valid_q && (so_q.tag == TagW'(t))) +
+      stages   = int'(so_join_q[t]) + int'(so_in_q[t]) + int'(so_valid_o && (so_o.tag == TagW'(t))) +
           int'(port_so_q[t]);
       unique case (state_q[t])
         JobLoad:   expected = HolderInput;
@@ -798,9 +663,9 @@ module vy_rrc
       endcase
 
       end_ok[t] = ((state_q[t] == JobEnd) == ended) && !(port_emit_q[t] && port_status_q[t]) &&
-          (!so_join_d[t] || ((port_live_q[t] || creating) && !ended));
+          (!job_end[t] || ((port_live_q[t] || creating) && !ended));
       status_ok[t] = (stages == int'(port_status_q[t]));
-      holder_ok[t] = (holder_q[t] == expected) && (!so_join_d[t] || (holder_d[t] == HolderNone)) &&
+      holder_ok[t] = (holder_q[t] == expected) && (!job_end[t] || (holder_d[t] == HolderNone)) &&
           (!(timeout_o && (timeout_tag_o == TagW'(t))) || (holder_input[t] == HolderInput));
     end
   end

@@ -14,12 +14,14 @@ smtbmc bitwuzla
 
 [script]
 # read_slang defines SYNTHESIS by default, which would drop the checks
-read_slang -DFORMAL -U SYNTHESIS -I . vy_pkg.sv vy_rrc_fifo.sv vy_rrc.sv vy_rrc_formal.sv --top vy_rrc_formal
+read_slang -DFORMAL -U SYNTHESIS -I . vy_pkg.sv vy_rrc_fifo.sv vy_rrc_timer.sv vy_rrc_queue.sv vy_rrc.sv vy_rrc_formal.sv --top vy_rrc_formal
 prep -top vy_rrc_formal
 
 [files]
 ../../../rtl/pkg/vy_pkg.sv
 ../../../rtl/common/vy_assert.svh
 ../../../rtl/rrc/vy_rrc_fifo.sv
+../../../rtl/rrc/vy_rrc_timer.sv
+../../../rtl/rrc/vy_rrc_queue.sv
 ../../../rtl/rrc/vy_rrc.sv
 vy_rrc_formal.sv

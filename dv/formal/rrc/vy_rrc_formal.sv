@@ -161,13 +161,14 @@ module vy_rrc_formal
   always @(posedge clk_i) begin
     if (rst_ni) begin
       c_req_sent : cover (rd_req_valid && rd_req_ready_i);
-      c_req_pair : cover ($countones(u_rrc.req_join_q) == 2);
-      c_req_drop : cover (u_rrc.req_drop && u_rrc.req_pend_q[u_rrc.req_tag]);
-      c_req_three : cover (u_rrc.u_req_fifo.fill_q == 3'(Tags - 1));
-      c_req_wait : cover (u_rrc.req_live_q[0] && (u_rrc.req_wait_q[0] == 4'(Tags - 2)));
+      c_req_pair : cover ($countones(u_rrc.u_queue.req_join_q) == 2);
+      c_req_drop : cover (u_rrc.u_queue.req_drop && u_rrc.req_pend_q[u_rrc.req_tag]);
+      c_req_three : cover (u_rrc.u_queue.u_req_fifo.fill_q == 3'(Tags - 1));
+      c_req_wait :
+      cover (u_rrc.u_queue.req_live_q[0] && (u_rrc.u_queue.req_wait_q[0] == 4'(Tags - 2)));
       c_so_sent : cover (so_valid && so_ready_i);
-      c_so_all : cover (u_rrc.so_join_q == '1);
-      c_so_full : cover (u_rrc.u_so_fifo.fill_q == 3'(Tags));
+      c_so_all : cover (u_rrc.u_queue.so_join_q == '1);
+      c_so_full : cover (u_rrc.u_queue.u_so_fifo.fill_q == 3'(Tags));
       c_tag_reuse : cover (ingest_ev_i.create && (u_rrc.port_out_q[ingest_ev_i.tag]));
     end
   end
