@@ -12,6 +12,8 @@ ingest/vy_ingest_strobe.sv
 ingest/vy_ingest_llr.sv
 ingest/vy_ingest.sv
 rrc/vy_rrc_fifo.sv
+rrc/vy_rrc_timer.sv
+rrc/vy_rrc_queue.sv
 rrc/vy_rrc.sv
 sched/vy_sched.sv
 sched/vy_sched_commit.sv
