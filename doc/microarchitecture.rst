@@ -133,6 +133,11 @@ to the decision buffer of their parity and are compared with the channel hard
 decisions for the corrected count. The channel hard decisions are captured from the
 first-touch reads of iteration 1.
 
+The products are formed and moved to their check positions in ``vy_synd_prod``, and
+``vy_synd_acc`` holds the accumulators and the zero test. Only the stage-2 registers
+of ``vy_synd_prod`` pass between the two (valid, last, parity, and 512 bits each of
+residues and check masks), so each module can be laid out alone.
+
 Decisions are stored a whole column per word (64 symbols, 256 bits) in two
 ``vy_ram_1r1w`` RAMs of ``vy_synd_dec``. With the ASAP7 macros each of them is four
 128 x 64 register files.

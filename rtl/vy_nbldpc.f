@@ -28,6 +28,7 @@ cnp/vy_cnp.sv
 cnp/vy_cnp_lane.sv
 cnp/vy_ecn.sv
 synd/vy_synd.sv
+synd/vy_synd_prod.sv
 synd/vy_synd_acc.sv
 synd/vy_synd_dec.sv
 synd/vy_synd_out.sv

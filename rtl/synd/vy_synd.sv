@@ -56,18 +56,41 @@ module vy_synd
 
   assign end_emit = dec_end_valid_i && dec_end_i.emit;
 
+  // Syndrome
+  logic                          s2_valid;
+  logic                          s2_last;
+  logic                          s2_dpar;
+  gf_t  [MaxRows-1:0][Lanes-1:0] s2_residue;
+  logic [MaxRows-1:0][    Z-1:0] s2_mask;
+
+  vy_synd_prod u_prod (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .squash_i    (squash_i),
+    .ret_valid_i (ret_valid_i),
+    .ret_i       (ret_i),
+    .ret_rows_i  (ret_rows_i),
+    .upd_valid_i (upd_valid_i),
+    .upd_edge_i  (upd_edge_i),
+    .upd_dec_i   (upd_dec_i),
+    .s2_valid_o  (s2_valid),
+    .s2_last_o   (s2_last),
+    .s2_dpar_o   (s2_dpar),
+    .s2_residue_o(s2_residue),
+    .s2_mask_o   (s2_mask)
+  );
+
   vy_synd_acc u_acc (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .squash_i   (squash_i),
-    .ret_valid_i(ret_valid_i),
-    .ret_i      (ret_i),
-    .ret_rows_i (ret_rows_i),
-    .upd_valid_i(upd_valid_i),
-    .upd_edge_i (upd_edge_i),
-    .upd_dec_i  (upd_dec_i),
-    .syn_valid_o(syn_valid_o),
-    .syn_zero_o (syn_zero_o)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .squash_i    (squash_i),
+    .s2_valid_i  (s2_valid),
+    .s2_last_i   (s2_last),
+    .s2_dpar_i   (s2_dpar),
+    .s2_residue_i(s2_residue),
+    .s2_mask_i   (s2_mask),
+    .syn_valid_o (syn_valid_o),
+    .syn_zero_o  (syn_zero_o)
   );
 
   vy_synd_dec #(
