@@ -119,8 +119,8 @@ module vy_cover
 
   c_pages_busy_read_waiting :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  tb_top.u_dut.u_ingest.free_cnt_q == '0 && tb_top.u_dut.u_ingest.held_q &&
-                  !tb_top.u_dut.u_ingest.conv_active_q);
+                  tb_top.u_dut.u_ingest.u_strobe.free_cnt_q == '0 && tb_top.u_dut.u_ingest.u_strobe.held_q &&
+                  !tb_top.u_dut.u_ingest.u_strobe.conv_active_q);
 
   // The request register is held by back-pressure while another request waits behind it
   c_request_queue_full :
@@ -144,7 +144,7 @@ module vy_cover
     end else if (out_accept) begin
       out_open_q <= !tb_top.u_dut.m_axis_tlast_o;
     end
-    page_open_q   <= rst_ni && tb_top.u_dut.u_ingest.page_active_q;
+    page_open_q   <= rst_ni && tb_top.u_dut.u_ingest.u_strobe.page_active_q;
     packet_open_q <= rst_ni && (out_open_q || tb_top.u_dut.m_axis_tvalid_o);
     decode_open_q <= rst_ni && tb_top.u_dut.sched_busy;
   end

@@ -122,9 +122,9 @@ module vy_pages_harness
   always_comb begin
     held = '0;
     for (int p = 0; p < NumPages; p++) begin
-      free[p] = (u_ingest.free_cnt_q == 2'd2) ||
-          (u_ingest.free_cnt_q == 2'd1 && u_ingest.free_head_q == 1'(p));
-      converting[p] = u_ingest.conv_active_q && u_ingest.conv_page_q == 1'(p);
+      free[p] = (u_ingest.u_strobe.free_cnt_q == 2'd2) ||
+          (u_ingest.u_strobe.free_cnt_q == 2'd1 && u_ingest.u_strobe.free_head_q == 1'(p));
+      converting[p] = u_ingest.u_strobe.conv_active_q && u_ingest.u_strobe.conv_page_q == 1'(p);
       queued[p] = 1'b0;
       for (int i = 0; i < 2; i++) begin
         if (u_ctrl.queue_valid_q[i] && u_ctrl.queue_q[i].page == 1'(p)) begin
@@ -144,7 +144,7 @@ module vy_pages_harness
   always_comb begin
     for (int p = 0; p < NumPages; p++) begin
       released[p] = (page_release && page_release_page == 1'(p)) ||
-          (u_ingest.conv_discard && converting[p]);
+          (u_ingest.u_strobe.conv_discard && converting[p]);
     end
   end
 
@@ -191,9 +191,9 @@ module vy_pages_harness
     if (rst_ni) begin
       a_one_owner_0 : assert (owners_0 == 3'd1);
       a_one_owner_1 : assert (owners_1 == 3'd1);
-      a_pages_counted : assert (3'(u_ingest.free_cnt_q) + held == 3'(NumPages));
-      if (u_ingest.conv_start) begin
-        a_take_free : assert (free[u_ingest.take_page] || released[u_ingest.take_page]);
+      a_pages_counted : assert (3'(u_ingest.u_strobe.free_cnt_q) + held == 3'(NumPages));
+      if (u_ingest.u_strobe.conv_start) begin
+        a_take_free : assert (free[u_ingest.u_strobe.take_page] || released[u_ingest.u_strobe.take_page]);
       end
       if (u_ctrl.start) begin
         a_start_order : assert (order_cnt_q != '0 && start_page == order_q[0]);
