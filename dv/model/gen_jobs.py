@@ -244,8 +244,11 @@ class Script:
         outcome = SUCCESS if result["success"] else FAIL
         return self.expect(tag, outcome, step, profile, result)
 
-    def decoded(self, read, iterations, packet=-1, profile=0):
-        self.timeline.append(f"DEC {read} {profile} {iterations} {packet}")
+    def decoded(self, read, iterations, packet=-1, profile=0, taken=None):
+        """A decode of the read. taken gives (label, offset) for a read whose last beat
+        waits in the input register and is taken offset cycles after the label."""
+        held = f" {taken[0]} {taken[1]}" if taken else ""
+        self.timeline.append(f"DEC {read} {profile} {iterations} {packet}{held}")
         self.counters["decode"] += 1
 
     def dropped(self, read, event, offset):
@@ -890,9 +893,12 @@ def jobs_reset(s):
 AXI_DELAY = 3
 
 # A register write executes in the cycle after its acceptance, and an abort mark is set
-# in the cycle after the ABORT write executes
+# in the cycle after the ABORT write executes. The register holds a written value from
+# the cycle after the execution, and a job that takes a setting in that cycle or later
+# sees it.
 EXECUTE = 1
 ABORT_MARK = 2
+HOLDS = 2
 
 # The block takes a beat from its input register, and so creates a job, in the cycle
 # after the port accepted it while the input does not stall
@@ -1735,16 +1741,15 @@ def set_enable(s, enable, lead=()):
 
 
 def enable_aimed(s, name):
-    """Enables the block with a write accepted in a known cycle. The interface leaves
-    open whether the input follows CTRL in the cycle in which the write executes or in
-    the next one, so input ready must rise in one of those two cycles."""
+    """Enables the block with a write accepted in a known cycle. The enable reaches the
+    input when the register holds it, and input ready rises in that cycle."""
     s.add("AXIDELAY", 0)
     s.add("MARK", s.label(name))
     set_enable(s, 1)
     s.add("AXIDELAY", AXI_DELAY)
     aimed(s, name, 0)
     s.add("WAIT", 4)
-    s.add("CYCLE", "tready", name, 1, 2)
+    s.add("CYCLE", "tready", name, HOLDS)
 
 
 def jobs_disable(s):
@@ -1795,12 +1800,14 @@ def jobs_disable(s):
     s.decoded(read, second_result["iterations"], s.expect_decode(4, second_result))
     s.packets_seen()
 
-    # The last beat of a read: the disable is accepted one cycle before and in the cycle
-    # in which the port accepts that beat, so one of the two runs leaves it waiting
-    # whichever cycle the input follows CTRL in. The read is complete only when the
-    # beat is taken, which the latency timeline cannot express, so these decodes are
-    # checked for their packets only.
-    for n, offset in enumerate((-1, 0)):
+    # The last beat of a read, with the disable accepted two cycles before the port
+    # accepts that beat, one cycle before and in the same cycle. The cleared enable
+    # arrives two cycles after the acceptance. In the first run it finds the beat before
+    # the last one in the input register, so the port accepts the last beat as the set
+    # enable arrives. In the second it finds the last beat there, so the read completes
+    # only when the set enable arrives, and that wait counts in the latency. In the third
+    # the read is complete before the enable clears.
+    for n, offset in enumerate((-2, -1, 0)):
         name = f"d{n}"
         w, r = s.good()
         s.add("AXIDELAY", 0)
@@ -1814,8 +1821,16 @@ def jobs_disable(s):
         enable_aimed(s, f"{name}.on")
         s.add("JOIN")
         s.add("CYCLE", f"{read}.first", name, 0)
-        s.expect_decode(5 + n, r)
-        s.counters["decode"] += 1
+        packet = s.expect_decode(5 + n, r)
+        if offset + HOLDS < TAKE:
+            s.add("CYCLE", read, f"{name}.on", HOLDS)
+            s.decoded(read, r["iterations"], packet)
+        elif offset + HOLDS == TAKE:
+            s.add("CYCLE", read, name, BEATS - 1)
+            s.decoded(read, r["iterations"], packet, taken=(f"{name}.on", HOLDS))
+        else:
+            s.add("CYCLE", read, name, BEATS - 1)
+            s.decoded(read, r["iterations"], packet)
         s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)

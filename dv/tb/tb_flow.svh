@@ -97,6 +97,53 @@ always @(posedge clk) begin
   end
 end
 
+// Register writes as the block takes them, for every case. The input must follow the
+// enable the register holds in each cycle: ready low while it is clear, and high while it
+// is set and the input register is empty. With a beat in the register, ready high means
+// the block takes it, which only the stall rules decide.
+localparam int unsigned FlowCtrlAddr = 'h004;
+bit flow_aw_held = 1'b0;
+bit flow_w_held = 1'b0;
+logic [AxilAw-1:0] flow_aw_addr;
+logic [AxilDw-1:0] flow_w_data;
+bit flow_in_full = 1'b0;
+bit flow_enable;
+
+always @(negedge clk) begin
+  #1ps;
+  if (rst_n !== 1'b1) begin
+    vy_flow_pkg::reg_clear();
+    flow_aw_held = 1'b0;
+    flow_w_held  = 1'b0;
+    flow_in_full = 1'b0;
+  end else begin
+    flow_enable = vy_flow_pkg::reg_at(FlowCtrlAddr, cycle, '0) & 32'h1;
+    if (s_axis_tready !== 1'b0 && !flow_enable)
+      fail($sformatf("s_axis_tready_o not low in cycle %0d, with CTRL.enable clear", cycle));
+    if (s_axis_tready !== 1'b1 && flow_enable && !flow_in_full)
+      fail($sformatf(
+           "s_axis_tready_o not high in cycle %0d, with CTRL.enable set and the input register empty",
+           cycle
+           ));
+    flow_in_full = (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1) ||
+        (flow_in_full && s_axis_tready !== 1'b1);
+
+    if (axil_awvalid && axil_awready) begin
+      flow_aw_held = 1'b1;
+      flow_aw_addr = axil_awaddr;
+    end
+    if (axil_wvalid && axil_wready) begin
+      flow_w_held = 1'b1;
+      flow_w_data = axil_wdata;
+    end
+    if (flow_aw_held && flow_w_held) begin
+      vy_flow_pkg::reg_written(int'(flow_aw_addr), flow_w_data, cycle);
+      flow_aw_held = 1'b0;
+      flow_w_held  = 1'b0;
+    end
+  end
+end
+
 // Register accesses whose response is judged from the trace
 task automatic flow_write(logic [AxilAw-1:0] addr, logic [AxilDw-1:0] data, int unsigned delay);
   logic [1:0] resp;

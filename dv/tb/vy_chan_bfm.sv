@@ -50,6 +50,11 @@ module vy_chan_bfm
     bit      unblock;
   } response_t;
 
+  localparam int RegCtrl = 'h004;
+  localparam int RegOfsStep1 = 'h028;
+  localparam int RegOfsStep2Lo = 'h02c;
+  localparam int RegOfsStep2Hi = 'h030;
+
   read_t reads[$];
   page_t pages[$];
   logic [AxisW-1:0] beats[$];
@@ -291,10 +296,33 @@ module vy_chan_bfm
     end
   end
 
+  // Input register. With a beat in the register, ready is high exactly in the cycle in
+  // which the block takes it, so the first cycle after the acceptance with ready high is
+  // the take.
+  bit in_full = 1'b0;
+  longint in_accepted = 0;
+
+  always @(negedge clk_i) begin
+    #1ps;
+    if (!rst_ni) begin
+      in_full = 1'b0;
+    end else begin
+      if (in_full && s_axis_tready_i === 1'b1) begin
+        beat_taken[in_accepted] = cycle;
+        in_full = 1'b0;
+      end
+      if (s_axis_tvalid_o === 1'b1 && s_axis_tready_i === 1'b1) begin
+        in_full = 1'b1;
+        in_accepted = cycle;
+      end
+    end
+  end
+
   // Read requests, with a random ready pattern
   logic    req_valid_q = '0;
   logic    req_ready_q = '0;
   rd_req_t req_q;
+  longint  req_presented = 0;
 
   always @(negedge clk_i) begin
     if (script_mode) rd_req_ready_o = 1'b1;
@@ -313,8 +341,10 @@ module vy_chan_bfm
       if (rd_rsp_ready_i !== 1'b1) fail("rd_rsp_ready_o low out of reset");
       if (req_valid_q && !req_ready_q && (rd_req_valid_i !== 1'b1 || rd_req_i !== req_q))
         fail("read request changed before it was accepted");
-      if (flow_mode && rd_req_valid_i === 1'b1 && (!req_valid_q || req_ready_q))
-        flow_shown(rd_req_i);
+      if (rd_req_valid_i === 1'b1 && (!req_valid_q || req_ready_q)) begin
+        req_presented = cycle;
+        if (flow_mode) flow_shown(rd_req_i);
+      end
       if (rd_req_valid_i === 1'b1 && rd_req_ready_o) accept_request(rd_req_i);
       req_valid_q = rd_req_valid_i;
       req_ready_q = rd_req_ready_o;
@@ -322,27 +352,45 @@ module vy_chan_bfm
     end
   end
 
+  // Epoch and offsets of a request are those the registers hold in the cycle before it
+  // is first presented
   function automatic void accept_request(rd_req_t request);
     request_t entry;
     int index;
     logic [MaxStrobes-1:0][OfsW-1:0] offsets = '0;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [EpochW-1:0] epoch_then;
+    longint sampled = req_presented - 1;
     requests_seen++;
     progress();
-    if (request.step == 1) for (int k = 0; k < 3; k++) offsets[k] = ofs_step1[k];
-    else for (int k = 0; k < 7; k++) offsets[k] = ofs_step2[k];
+    epoch_then = EpochW'(vy_flow_pkg::reg_at(RegCtrl, sampled, '0) >> 8);
+    if (request.step == 1) begin
+      low = vy_flow_pkg::reg_at(RegOfsStep1, sampled, '0);
+      for (int k = 0; k < 3; k++) offsets[k] = low[8*k+:8];
+    end else begin
+      low  = vy_flow_pkg::reg_at(RegOfsStep2Lo, sampled, '0);
+      high = vy_flow_pkg::reg_at(RegOfsStep2Hi, sampled, '0);
+      for (int k = 0; k < 4; k++) offsets[k] = low[8*k+:8];
+      for (int k = 0; k < 3; k++) offsets[4+k] = high[8*k+:8];
+    end
 
     if (request.step != 1 && request.step != 2)
       fail($sformatf("read request for tag %0d with step %0d", request.tag, request.step));
-    if (request.epoch !== epoch)
-      fail(
-          $sformatf(
-          "read request for tag %0d with epoch %0d, expected %0d", request.tag, request.epoch, epoch
-          ));
+    if (request.epoch !== epoch_then)
+      fail($sformatf(
+           "read request for tag %0d presented in cycle %0d with epoch %0d, expected %0d",
+           request.tag,
+           req_presented,
+           request.epoch,
+           epoch_then
+           ));
     if (request.offset !== offsets)
       fail($sformatf(
-           "read request for tag %0d step %0d: offsets 0x%014h, expected 0x%014h",
+           "read request for tag %0d step %0d presented in cycle %0d: offsets 0x%014h, expected 0x%014h",
            request.tag,
            request.step,
+           req_presented,
            request.offset,
            offsets
            ));

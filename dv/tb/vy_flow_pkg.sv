@@ -27,6 +27,45 @@ package vy_flow_pkg;
 
   flow_action_t actions[$];
 
+  // Cycle in which the block takes each accepted input beat from its input register,
+  // by the cycle in which the port accepted it
+  longint beat_taken[longint];
+
+  function automatic longint taken_cycle(longint accepted);
+    return beat_taken.exists(accepted) ? beat_taken[accepted] : -1;
+  endfunction
+
+  // Register values as the block takes them. A write accepted in cycle a executes in
+  // a + 1, and the register holds the new value from a + 2, the cycle of its BVALID.
+  localparam longint RegisterTakes = 2;
+
+  typedef struct {
+    longint from;
+    logic [31:0]  data;
+  } reg_value_t;
+
+  reg_value_t reg_history[int][$];
+
+  function automatic void reg_clear();
+    reg_history.delete();
+  endfunction
+
+  function automatic void reg_written(int addr, logic [31:0] data, longint accepted);
+    reg_value_t value;
+    value.from = accepted + RegisterTakes;
+    value.data = data;
+    reg_history[addr].push_back(value);
+  endfunction
+
+  // Value of a register in a cycle, or its reset value before the first write
+  function automatic logic [31:0] reg_at(int addr, longint at, logic [31:0] reset_value);
+    logic [31:0] data = reset_value;
+    if (!reg_history.exists(addr)) return data;
+    foreach (reg_history[addr][i])
+    if (reg_history[addr][i].from <= at) data = reg_history[addr][i].data;
+    return data;
+  endfunction
+
   function automatic int first_page(int step);
     return step == 0 ? 0 : step == 1 ? 1 : 4;
   endfunction

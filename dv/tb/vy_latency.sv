@@ -229,7 +229,9 @@ package vy_latency;
   // its packet in expect.txt, or -1 when it ends without a decode packet. "DROP read
   // label offset" is a read whose job is aborted before its decode, with the channel page
   // it took free again offset cycles after the named event. "RESET" frees both channel
-  // pages and the core.
+  // pages and the core. A DEC line may end in "label offset" for a read whose last beat
+  // waits in the input register: the block must take it offset cycles after the named
+  // event, and the timeline runs from there.
   function automatic void run_timeline();
     line_t lines[$];
     longint page_free[2] = '{Never, Never};
@@ -277,11 +279,29 @@ package vy_latency;
         return;
       end
       last_beat = events[read];
-
-      page = page_free[0] <= page_free[1] ? 0 : 1;
       taken = last_beat + t_in;
-      ready = (taken > page_free[page] ? taken : page_free[page]) + t_conv;
-      start = ready > previous_end + 1 ? ready : previous_end + 1;
+
+      // Last beat held in the input register
+      if (lines[i].size() >= 7) begin
+        longint seen_taken = vy_flow_pkg::taken_cycle(last_beat);
+        if (!events.exists(lines[i][5])) begin
+          fail($sformatf("latency: DEC on line %0d names an event that never happened", i + 1));
+          return;
+        end
+        taken = events[lines[i][5]] + longint'(to_num(lines[i][6]));
+        if (seen_taken != taken)
+          fail($sformatf(
+               "latency: last beat of read %s accepted at cycle %0d and taken at %0d, expected %0d",
+               read,
+               last_beat,
+               seen_taken,
+               taken
+               ));
+      end
+
+      page   = page_free[0] <= page_free[1] ? 0 : 1;
+      ready  = (taken > page_free[page] ? taken : page_free[page]) + t_conv;
+      start  = ready > previous_end + 1 ? ready : previous_end + 1;
       finish = start + t_head + longint'(iterations) * t_iter[profile] + t_tail[profile] - 2;
       if (index >= 0 && finish <= buffer_busy) finish = buffer_busy + 1;
       page_free[page] = finish;
