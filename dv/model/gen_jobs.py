@@ -133,11 +133,13 @@ class Script:
         pages, regions = channel.TlcChannel(word.snr_db).read(word.voltage, self.offsets[step])
         return pages, regions
 
-    def decode(self, word, step, limit=None):
+    def decode(self, word, step, limit=None, gamma=None, table=None):
         _, regions = self.strobes(word, step)
         limit = self.iter_max[step] if limit is None else limit
-        values = ems.table_values(regions, self.tables[step])[None]
-        res = ems.decode(self.profile, values, self.gamma[0], self.gamma[1], limit, workers=1)
+        gamma = self.gamma if gamma is None else gamma
+        table = self.tables[step] if table is None else table
+        values = ems.table_values(regions, table)[None]
+        res = ems.decode(self.profile, values, gamma[0], gamma[1], limit, workers=1)
         return dict(success=bool(res.success[0]), iterations=int(res.iterations[0]),
                     corrected=int(res.corrected[0]), decisions=res.decisions[0])
 
@@ -2218,6 +2220,239 @@ def jobs_irq(s):
     s.check_counters()
 
 
+# Configuration writes aimed at the cycle in which a job takes the setting. A write
+# accepted HOLDS cycles before that cycle is used, one accepted a cycle later is not.
+
+def packet_of(result, profile):
+    k = profile.payload_symbols
+    return (result["success"], result["iterations"], result["corrected"],
+            tuple(payload_beats(result["decisions"][:k])))
+
+
+def telling(s, snr_db, old, new, step=0, limit=None):
+    """A codeword whose step-0 packet differs between two decode settings, given as
+    keyword arguments of Script.decode. Its step-0 decode must fail within limit
+    iterations when the setting is for a later step."""
+    while True:
+        w = s.word(snr_db)
+        if step and s.decode(w, 0, limit)["success"]:
+            continue
+        a, b = s.decode(w, step, **old), s.decode(w, step, **new)
+        if packet_of(a, s.profile) != packet_of(b, s.profile):
+            return w, a, b
+
+
+def iter_word(limits):
+    word = 0
+    for step, limit in enumerate(limits):
+        word |= (limit << REG["ITER_MAX_SHIFT"](step)) & REG["ITER_MAX_MASK"](step)
+    return word
+
+
+def gamma_word(gamma):
+    return field("GAMMA_CH", gamma[0]) | field("GAMMA_C2V", gamma[1])
+
+
+def decode_start_race(s, name, tag, word, addr, data, late):
+    """Step-0 read of an idle block and a write that the register holds from late
+    cycles after the decode start."""
+    t = s.timing
+    read = s.send_read(f"{name}0", word, tag=tag, step=0)
+    accepted = t.t_in + t.t_conv + late - HOLDS
+    s.add("AXIDELAY", 0)
+    s.add("AT", read, accepted)
+    s.write(addr, data)
+    aimed(s, read, accepted)
+    s.add("AXIDELAY", AXI_DELAY)
+    return read
+
+
+def race_cfg_itermax(s):
+    """ITER_MAX rises from 1 to 4 with a write that the register holds from the cycle
+    of a decode start, then from one cycle later, then from inside the first iteration.
+    Only the first decode runs on under the new limit, the others fail after one
+    iteration, because a decode keeps its limit."""
+    old, new = [1, 10, 10], [4, 10, 10]
+    s.begin(epoch=3, iter_max=old)
+    for n, late in enumerate((0, 1, s.timing.t_iter // 2)):
+        w, at_old, at_new = telling(s, 12.0, dict(limit=1), dict(limit=4))
+        read = decode_start_race(s, f"i{n}", 1 + n, w, REG["REG_ITER_MAX"], iter_word(new), late)
+        r = at_new if late == 0 else at_old
+        s.decoded(read, r["iterations"], s.expect_decode(1 + n, r))
+        s.packets_seen()
+        s.set_iter_max(old)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def race_cfg_gamma(s):
+    """GAMMA changes with a write that the register holds from the cycle of a decode
+    start, then from one cycle later, then from inside the second iteration. Only the
+    first decode uses the new offsets, because a decode keeps its offsets."""
+    old, new = (8, 8), (20, 2)
+    s.begin(epoch=3, iter_max=[3, 10, 10])
+    for n, late in enumerate((0, 1, s.timing.t_iter * 3 // 2)):
+        w, at_old, at_new = telling(s, 11.5, dict(gamma=old), dict(gamma=new))
+        read = decode_start_race(s, f"g{n}", 1 + n, w, REG["REG_GAMMA"], gamma_word(new), late)
+        r = at_new if late == 0 else at_old
+        s.decoded(read, r["iterations"], s.expect_decode(1 + n, r))
+        s.packets_seen()
+        s.write(REG["REG_GAMMA"], gamma_word(old))
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def conversion_race(s, name, tag, word, step, addr, data, late):
+    """The last page of a read sent in the background, and a write that the register
+    holds from late cycles after the cycle in which the conversion takes its table, one
+    cycle after the conversion start. The block is idle, so the conversion starts as
+    the read completes."""
+    mark = s.label(f"{name}.mark")
+    strobes = list(range(len(s.strobes(word, step)[0])))
+    if len(strobes) > 1:
+        s.send_read(f"{name}.head", word, tag=tag, step=step, last_step=step,
+                    strobes=strobes[:-1])
+    s.add("MARK", mark)
+    read = s.send_read(name, word, tag=tag, step=step, last_step=step, strobes=strobes[-1:],
+                       lead=delayed(PAGE_LEAD))
+    last = PAGE_LEAD + BEATS - 1
+    accepted = last + TAKE + 1 + late - HOLDS
+    s.add("AXIDELAY", 0)
+    s.add("AT", mark, accepted)
+    s.write(addr, data)
+    s.add("AXIDELAY", AXI_DELAY)
+    s.add("JOIN")
+    aimed(s, mark, accepted)
+    s.add("CYCLE", read, mark, last)
+    return read
+
+
+def race_cfg_llr(s):
+    """LLR_STEP0 and LLR_STEP1 change with a write that the register holds from the
+    cycle after a conversion start, then from one cycle later. Only the first read of
+    each pair is converted with the new table."""
+    s.begin(epoch=5, iter_max=[3, 10, 10])
+
+    # Step 0
+    old = list(s.tables[0])
+    new = [v // 2 for v in old]
+    for n, late in enumerate((0, 1)):
+        w, at_old, at_new = telling(s, 12.0, dict(table=old), dict(table=new))
+        read = conversion_race(s, f"a{n}", 1 + n, w, 0, REG["REG_LLR_STEP0"], pack(new, "LLR"), late)
+        r = at_new if late == 0 else at_old
+        s.decoded(read, r["iterations"], s.expect_decode(1 + n, r))
+        s.packets_seen()
+        s.write(REG["REG_LLR_STEP0"], pack(old, "LLR"))
+
+    # Step 1, after a step-0 decode that fails
+    s.set_iter_max([1, 10, 10])
+    old = list(s.tables[1])
+    new = [old[3], old[2], old[1], old[0]]
+    for n, late in enumerate((0, 1)):
+        tag = 3 + n
+        w, at_old, at_new = telling(s, BAD_SNR, dict(table=old), dict(table=new), step=1, limit=1)
+        s.timeline_reset()
+        s.send_read(f"b{n}.0", w, tag=tag, step=0, last_step=1)
+        s.decoded(f"b{n}.0", 1)
+        s.request(tag, 1)
+        read = conversion_race(s, f"b{n}", tag, w, 1, REG["REG_LLR_STEP1"], pack(new, "LLR"), late)
+        r = at_new if late == 0 else at_old
+        s.decoded(read, r["iterations"], s.expect_decode(tag, r, step=1))
+        s.response(tag)
+        s.packets_seen()
+        s.write(REG["REG_LLR_STEP1"], pack(old, "LLR"))
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+# Cycles after the end decision that queues a request over which its offsets register
+# is rewritten, one run per cycle. A request is presented at most 34 cycles after it is
+# queued, so the runs cover the cycle before its presentation, in which the block takes
+# the offsets, whatever the queue's own delay.
+OFS_SWEEP = range(-HOLDS - 1, 35)
+
+
+def race_cfg_ofs(s):
+    """OFS_STEP1 and OFS_STEP2_LO are rewritten once per run, from three cycles before
+    to 34 cycles after the end decision that queues a request of that step. The channel
+    model checks every request against the registers as they were in the cycle before
+    its first presentation, so the runs hit that cycle and the one before it whatever
+    the presentation delay."""
+    s.begin(epoch=6, iter_max=[1, 1, 10])
+    y = s.decode_end(1)
+    step1 = [pack(s.offsets[1], "OFS"), pack([-20, 4, 28], "OFS")]
+    step2 = [pack(s.offsets[2][:4], "OFS"), pack([-30, -2, 6, 9], "OFS")]
+    w = s.bad(1)
+    for k, lead in enumerate(OFS_SWEEP):
+        step = 1 + k % 2
+        addr, values = (REG["REG_OFS_STEP1"], step1) if step == 1 else (REG["REG_OFS_STEP2_LO"], step2)
+        tag = k % 32
+        name = f"o{k}"
+        if step == 2:
+            s.send_read(f"{name}.zero", w, tag=tag, step=0, last_step=2)
+            s.decoded(f"{name}.zero", 1)
+            s.request(tag, 1)
+            read = s.send_read(name, w, tag=tag, step=1, last_step=2)
+            s.response(tag)
+        else:
+            read = s.send_read(name, w, tag=tag, step=0, last_step=1)
+        s.decoded(read, 1)
+        accepted = y + lead
+        s.add("AXIDELAY", 0)
+        s.add("AT", read, accepted)
+        s.write(addr, values[(k // 2 + 1) % 2])
+        aimed(s, read, accepted)
+        s.add("AXIDELAY", AXI_DELAY)
+        s.request(tag, step)
+        s.write(REG["REG_ABORT"], field("ABORT_TAG", tag))
+        s.expect(tag, ABORTED, step=step)
+        s.packets_seen(limit=400)
+        s.response(tag)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def race_cfg_ctrl(s):
+    """CTRL.epoch changes with a write that the register holds from the cycle in which
+    the block takes the first beat of a step-0 page carrying the new epoch, then from
+    one cycle later. The first page creates its job, the second is dropped and counted.
+    A page sent later with the new epoch decodes."""
+    s.begin(epoch=4)
+    for n, late in enumerate((0, 1)):
+        tag = 1 + n
+        epoch = s.epoch + 1
+        name = f"e{n}"
+        w, r = s.good()
+        mark = s.label(f"{name}.mark")
+        s.add("MARK", mark)
+        read = s.send_read(f"{name}0", w, tag=tag, step=0, epoch=epoch, lead=delayed(PAGE_LEAD))
+        accepted = PAGE_LEAD + TAKE + late - HOLDS
+        s.add("AXIDELAY", 0)
+        s.add("AT", mark, accepted)
+        s.write(REG["REG_CTRL"], ctrl(epoch, enable=1))
+        s.add("AXIDELAY", AXI_DELAY)
+        s.add("JOIN")
+        aimed(s, mark, accepted)
+        s.add("CYCLE", f"{read}.first", mark, PAGE_LEAD)
+        s.epoch = epoch
+        if late == 0:
+            s.decoded(read, r["iterations"], s.expect_decode(tag, r))
+        else:
+            s.counters["page_drop"] += 1
+            s.add("WAIT", 100)
+            s.timeline_reset()
+            s.send_read(f"{name}1", w, tag=tag, step=0)
+            s.decoded(f"{name}1", r["iterations"], s.expect_decode(tag, r))
+        s.packets_seen()
+        s.check_counters()
+    s.add("NOREQ")
+    s.live_jobs(0)
+
+
 SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs_timer, jobs_input,
                                      jobs_profile, jobs_reset, jobs_request_order,
                                      jobs_request_age, race_axil, race_profile,
@@ -2231,7 +2466,8 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      race_abort_start, race_abort_create, jobs_disable,
                                      jobs_disable_busy,
                                      race_abort_start_sweep, jobs_reset_read, jobs_unmapped,
-                                     jobs_epoch, jobs_irq)}
+                                     jobs_epoch, jobs_irq, race_cfg_itermax, race_cfg_gamma,
+                                     race_cfg_llr, race_cfg_ofs, race_cfg_ctrl)}
 
 
 def main():
