@@ -47,7 +47,9 @@ def main():
     summary = (f"{config['name']}: jobs={len(model.jobs)}/{len(config['jobs'])} packets={len(model.packets)} "
                f"requests={len(model.requests)} resets={len(model.resets)} most_live={model.most_live} "
                f"most_queued={model.most_queued} {outcomes} "
-               f"latency={model.checked_latency} checked {model.deviations} off errors={len(model.errors)}")
+               f"latency={model.checked_latency} checked {model.deviations} off "
+               f"counters={model.counter_reads} read {model.inexact_counts} as a range "
+               f"errors={len(model.errors)}")
     print(("PASS " if not model.errors else "FAIL ") + summary)
     return 0 if not model.errors else 1
 

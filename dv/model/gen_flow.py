@@ -245,6 +245,8 @@ class FlowCase:
             expect_live=self.spec.get("expect_live", 0),
             slots={str(s): p.name for s, p in self.profiles.items()},
             offsets={str(s): list(o) for s, o in self.offsets.items()},
+            gamma=list(self.gamma),
+            llr={str(s): [int(v) for v in t] for s, t in self.tables.items()},
             jobs=[dict(tag=j["tag"], slot=j["slot"], last_step=j["last_step"],
                        decodes={str(s): dict(success=d["success"], iterations=d["iterations"],
                                              corrected=d["corrected"])

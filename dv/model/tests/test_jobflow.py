@@ -5,7 +5,7 @@ import pytest
 
 from vy_model import channel, ems, schedule
 from vy_model.encoder import Encoder, symbol_bits
-from vy_model.jobflow import NEVER, FlowModel, Job, payload_beats
+from vy_model.jobflow import NEVER, FlowModel, Job, Packet, payload_beats
 from vy_model.profiles import load
 from vy_model.regmap import REG
 
@@ -109,15 +109,88 @@ def test_job_created_when_first_beat_is_taken(one_job):
 
 
 def test_read_timer_expiry_and_freeze(one_job):
-    model = judge(one_job, ready=("IR 10 1", "IR 500 0", "IR 510 1"))
+    model = judge(one_job)
     job = model.jobs[0]
+    other = Job(1, 4, 0, 1, 2000, EPOCH, 0)
+    model.limits["read"][:] = 300
     # Nothing freezes the timer: Y + READ_TIMEOUT + 1
-    assert model.read_timer_expiry((100, 100), 300, job, 1) == (401, 401)
-    # Ten cycles with input ready low freeze it, either reading
-    assert model.read_timer_expiry((300, 300), 300, job, 1) == (611, 611)
-    # After the last beat of a read the input may stall with an empty input register
-    lo, hi = model.read_timer_expiry((E0 - 10, E0 - 10), 300, job, 1)
-    assert lo == E0 - 10 + 301 and hi > lo
+    assert model.read_expiry(101, job) == 401
+    # The read of job 0 completes in E0 + 1 and starts its conversion there, and the
+    # input stalls from E0 + 2 to E0 + 1 + 143. Job 0's own page freezes nothing of its
+    # own timer, but the page freezes the timer of another job from the cycle in which
+    # the block takes its first beat, E0 - 70, to the cycle of its last beat.
+    assert model.read_expiry(E0 - 10, job) == E0 - 10 + 300 + 143
+    assert model.read_expiry(E0 - 10, other) == E0 - 10 + 300 + 143 + 12
+
+
+def test_disabled_input_freezes_the_read_timer(one_job):
+    # CTRL.enable clear from the cycle of the first write's BVALID, 1202, to the cycle
+    # before the second one's, 1301
+    ctrl = REG["REG_CTRL"]
+    writes = [f"AW 1200 {ctrl:04x}", f"WD 1200 {EPOCH << 8:08x}", "B 1202 0",
+              f"AW 1300 {ctrl:04x}", f"WD 1299 {EPOCH << 8 | 1:08x}", "B 1302 0"]
+    model = judge(one_job, extra=writes)
+    assert model.enabled[1201] and not model.enabled[1202]
+    assert not model.enabled[1301] and model.enabled[1302]
+    model.limits["read"][:] = 300
+    assert model.read_expiry(1150, model.jobs[0]) == 1150 + 300 + 100
+
+
+def test_limit_write_below_the_count_expires_at_once(one_job):
+    # A WAIT_LIMIT of 500 rewritten to 100 by a write accepted at 400: the register
+    # holds 100 from 402, when the count from 101 is already past it
+    model = judge(one_job, extra=[f"AW 400 {REG['REG_WAIT_LIMIT']:04x}", "WD 400 00000064", "B 402 0"])
+    model.limits["wait"][:402] = 500
+    assert model.wait_expiry(101) == 402
+    model.limits["wait"][:] = 0
+    assert model.wait_expiry(101) == NEVER
+
+
+@pytest.mark.parametrize("offset,count", [(-1, 0), (0, 1)])
+def test_counter_read_sees_its_acceptance_cycle(one_job, offset, count):
+    # The decode starts in E0 + 161, and a read accepted in that cycle counts it
+    config, _, profile = one_job
+    t = schedule.profile_timing(profile)
+    start = E0 + t.t_in + t.t_conv
+    model = judge(one_job)
+    read = dict(addr=REG["REG_CNT_DECODE"], ar=start + offset, r=start + offset + 2, data=count, resp=0)
+    model.reads = [read]
+    model.errors = []
+    model.check_readback()
+    assert model.errors == []
+    model.reads = [dict(read, data=1 - count)]
+    model.check_readback()
+    assert any("CNT_DECODE" in e for e in model.errors)
+
+
+def test_status_live_and_busy(one_job):
+    config, _, profile = one_job
+    t = schedule.profile_timing(profile)
+    start = E0 + t.t_in + t.t_conv
+    model = judge(one_job)
+    live = REG["STATUS_LIVE_MASK"] & (1 << REG["STATUS_LIVE_SHIFT"])
+    busy = REG["STATUS_BUSY_MASK"]
+    cases = [(E0 - 71, 0), (E0 - 70, live), (start - 2, live), (start - 1, live | busy)]
+    for at, data in cases:
+        model.errors = []
+        model.reads = [dict(addr=REG["REG_STATUS"], ar=at, r=at + 2, data=data, resp=0)]
+        model.check_readback()
+        assert model.errors == [], (at, data)
+
+
+def test_discards_take_turns(one_job):
+    config, decisions, profile = one_job
+    model = FlowModel(config, decisions, {"0": profile}, REG)
+    model.end_decisions = {502}
+    model.discard_requests = [
+        dict(key=(0, 1), mark=500, kind="loading", order=400, era=0),
+        dict(key=(1, 0), mark=500, kind="converting", order=300, era=0),
+        dict(key=(2, 0), mark=500, kind="queued", order=200, era=0),
+        dict(key=(3, 0), mark=500, kind="queued", order=100, era=0),
+    ]
+    # Converting before loading on the input, oldest page first on the queue, and
+    # never a page discard in an end decision
+    assert model.order_discards() == {(1, 0): 501, (0, 1): 502, (3, 0): 501, (2, 0): 503}
 
 
 def abort_write(cycle):
@@ -274,3 +347,46 @@ def test_request_carries_the_epoch_before_its_presentation(one_job, write_at, fa
     model = epoch_model(one_job, epoch_trace(write_at, [(2600, EPOCH)], [], presented=1700))
     epoch_errors = [e for e in model.errors if "has epoch" in e]
     assert bool(epoch_errors) == fails
+
+
+@pytest.mark.parametrize("late,fails", [(0, True), (1, False)])
+def test_gamma_write_against_the_decode_start(one_job, late, fails):
+    # The decodes of a case assume its own GAMMA, so a different value that the
+    # register holds by the decode start is an error, and one a cycle later is not
+    config, _, profile = one_job
+    t = schedule.profile_timing(profile)
+    accepted = E0 + t.t_in + t.t_conv + late - 2
+    write = [f"AW {accepted} {REG['REG_GAMMA']:04x}", f"WD {accepted} 00000214", f"B {accepted + 2} 0"]
+    model = judge(one_job, config=dict(config, gamma=[8, 8]), extra=write)
+    assert any("GAMMA holds 0x00000214" in e for e in model.errors) == fails
+
+
+@pytest.mark.parametrize("write_at,fails", [(1697, True), (1698, False)])
+def test_request_carries_the_offsets_before_its_presentation(one_job, write_at, fails):
+    # An OFS_STEP1 write accepted at 1697 is held from 1699, the cycle before the
+    # request is presented, so the request must carry it
+    lines = epoch_trace(1500, [(2600, EPOCH)], [], presented=1700)
+    lines[lines.index("B 1502 0") + 1:1] = [f"AW {write_at} {REG['REG_OFS_STEP1']:04x}",
+                                            f"WD {write_at} 00102030", f"B {write_at + 2} 0"]
+    model = epoch_model(one_job, lines)
+    offset_errors = [e for e in model.errors if "offsets" in e]
+    assert bool(offset_errors) == fails
+
+
+def test_status_only_packets_leave_in_end_order(one_job):
+    config, decisions, profile = one_job
+    model = FlowModel(config, decisions, {"0": profile}, REG)
+    jobs = [Job(0, 9, 0, 1, 100, EPOCH, 0, end_window=(500, 500)),
+            Job(1, 2, 0, 1, 100, EPOCH, 0, end_window=(500, 500)),
+            Job(2, 4, 0, 1, 100, EPOCH, 0, end_window=(499, 499))]
+    for order, (job, presented) in enumerate(zip(jobs, (501, 503, 505))):
+        job_packet = Packet(presented, presented, [], {}, 0, job)
+        model.packets = getattr(model, "packets", []) + [job_packet]
+    # Tag 9 and tag 2 end together, so tag 2 must go first, and tag 4 ended earlier
+    model.check_status_order()
+    assert len(model.errors) == 2
+    model.errors, model.packets = [], [model.packets[2], model.packets[1], model.packets[0]]
+    for n, packet in enumerate(model.packets):
+        packet.presented = packet.accepted = 501 + 2 * n
+    model.check_status_order()
+    assert model.errors == []

@@ -5,12 +5,11 @@ Every beat event (job creation, the end of a read) falls in the cycle in which t
 block takes the beat from its input register. The trace shows that cycle as the first
 one after the port accepted the beat in which input ready is high.
 
-The decode timeline, abort marks, wait limits, error responses and page drops are
-exact cycles. The read timer is the one time left as an interval (lo, hi), because a
-stall with an empty input register cannot be seen at the ports. Where its expiry may
-fall on either side of another event, the model lists both outcomes and follows the
-branch that the job's packet shows. Counter reads are judged against intervals too,
-because the interface does not give the cycle in which an event reaches a counter.
+Every event is an exact cycle: the decode timeline, abort marks and discards, timer
+expiries, error responses, page drops and the cycle in which each counter takes its
+event. The read timers follow the input stalls and page loads of the Interface
+document, which depend on the conversion starts of the replay, so the replay is
+repeated until those no longer move.
 """
 
 import heapq
@@ -27,16 +26,21 @@ OUTCOME_NAMES = ["SUCCESS", "FAIL", "ABORTED", "TIMEOUT", "READ_ERROR", "INPUT_E
 PAGES = {0: 1, 1: 3, 2: 7}
 NEVER = 1 << 60
 
-# A timer expires in the cycle after it has counted its limit
-EXPIRY = 1
-
 # An abort mark is set, and a new CTRL.epoch is in use, two cycles after the later
 # handshake of the write
 ABORT_MARK = 2
 EPOCH_IN_USE = 2
 
-# Replays of the timeline allowed for the order of timer expiries to settle
-EXPIRY_PASSES = 4
+# Replays of the timeline allowed for timer expiries, conversion starts and discards
+# to settle
+REPLAYS = 8
+
+# A register holds a written value from the cycle after the write executes
+HOLDS = 2
+
+# The conversion has read the whole strobe-count memory in C + 143, and the input
+# stalls from the cycle after the read is complete up to then
+CONV_READ = 143
 
 COUNTERS = ["page_drop", "rsp_drop", "rsp_late", "decode", "proto_err", "timeout"]
 
@@ -75,10 +79,13 @@ class Page:
     taken_last: int = None
     convert: int = None
     ready: int = None
+    discarded: int = None
 
     @property
-    def span(self):
-        return (self.first, self.taken_last)
+    def dropped(self):
+        """Cycle in which a dropped page is counted: the block decides on the page when
+        it takes its first beat."""
+        return self.taken_first
 
 
 @dataclass
@@ -121,26 +128,31 @@ class Job:
     decode_steps: list = field(default_factory=list)
     queued: dict = field(default_factory=dict)
     end_window: tuple = (NEVER, NEVER)
+    load_ends: dict = field(default_factory=dict)
 
 
 class Counter:
-    """Events of one counter, each at an interval of cycles."""
+    """Events of one counter, each at the cycle in which it happens. An event the model
+    can only place in an interval, or that may not happen, widens the count it allows."""
 
     def __init__(self):
         self.events = []
 
     def add(self, when, maybe=False):
-        self.events.append((when, maybe))
+        first, last = (when, when) if isinstance(when, int) else when
+        self.events.append(((first, last), maybe))
 
-    def bounds(self, since, at):
-        """Smallest and largest count a read in the interval at can return, for
-        events after the reset in the interval since."""
+    def bounds(self, era, accepted):
+        """Smallest and largest count of a read accepted in cycle accepted, for events
+        from the reset at era on. The counter takes an event in the cycle after it, and
+        the read returns the value at its acceptance, so it sees the events of its
+        acceptance cycle and earlier."""
         lo = hi = 0
         for (first, last), maybe in self.events:
-            if last < since[0] or first > at[1]:
+            if last < era or first > accepted:
                 continue
             hi += 1
-            if not maybe and first >= since[1] and last < at[0]:
+            if not maybe and first >= era and last <= accepted:
                 lo += 1
         return lo, hi
 
@@ -157,6 +169,8 @@ class FlowModel:
         self.counters = {name: Counter() for name in COUNTERS}
         self.checked_latency = 0
         self.deviations = 0
+        self.counter_reads = 0
+        self.inexact_counts = 0
         self.outcomes = {}
 
     def error(self, text):
@@ -299,6 +313,67 @@ class FlowModel:
                                     (w["data"] & reg["CTRL_EPOCH_MASK"]) >> reg["CTRL_EPOCH_SHIFT"]))
         self.epochs.sort()
 
+        # Enable and timer limits as the registers hold them in every cycle. Setup
+        # leaves the block enabled with the limits of the case, and reset clears them.
+        self.enabled = self.register_levels("REG_CTRL", 1, lambda d: d & reg["CTRL_ENABLE_MASK"]).astype(bool)
+        self.limits = {"read": self.register_levels("REG_READ_TIMEOUT", self.cfg.get("read_timeout", 0)),
+                       "wait": self.register_levels("REG_WAIT_LIMIT", self.cfg.get("wait_limit", 0))}
+        self.settings = {name: self.register_levels(f"REG_{name}", word)
+                         for name, word in self.setting_words().items()}
+
+    def setting_words(self):
+        """Decode settings and offsets of the case, as the setup writes them."""
+        cfg, reg = self.cfg, self.reg
+        words = {"ITER_MAX": sum(limit << reg["ITER_MAX_SHIFT"](step)
+                                 for step, limit in enumerate(cfg["iter_max"]))}
+        offsets = cfg["offsets"]
+        words["OFS_STEP1"] = byte_word(offsets["1"])
+        words["OFS_STEP2_LO"] = byte_word(offsets["2"][:4])
+        words["OFS_STEP2_HI"] = byte_word(offsets["2"][4:])
+        if "gamma" in cfg:
+            words["GAMMA"] = cfg["gamma"][0] << reg["GAMMA_CH_SHIFT"] | cfg["gamma"][1] << reg["GAMMA_C2V_SHIFT"]
+        for step, name in ((0, "LLR_STEP0"), (1, "LLR_STEP1")):
+            if "llr" in cfg:
+                words[name] = byte_word(cfg["llr"][str(step)], 0x3F)
+        if "llr" in cfg:
+            words["LLR_STEP2_LO"] = byte_word(cfg["llr"]["2"][:4], 0x3F)
+            words["LLR_STEP2_HI"] = byte_word(cfg["llr"]["2"][4:], 0x3F)
+        return words
+
+    def setting_at(self, name, cycle):
+        return int(self.settings[name][min(cycle, len(self.settings[name]) - 1)])
+
+    def check_settings(self, job, step, convert, start):
+        """The decodes of the case use its own settings, so every decode must find them
+        in the registers: the region table of its step in the cycle after its conversion
+        starts, and the iteration limit and GAMMA in the cycle its decode starts."""
+        taken = {"ITER_MAX": start, "GAMMA": start}
+        for name in ("LLR_STEP0", "LLR_STEP1", "LLR_STEP2_LO", "LLR_STEP2_HI"):
+            if name[8] == str(step):
+                taken[name] = convert + 1
+        for name, cycle in taken.items():
+            if name not in self.settings:
+                continue
+            want = int(self.settings[name][0])
+            if name == "ITER_MAX":
+                mask = self.reg["ITER_MAX_MASK"](step)
+                got, want = self.setting_at(name, cycle) & mask, want & mask
+            else:
+                got = self.setting_at(name, cycle)
+            if got != want:
+                self.error(f"job {job.plan} (tag {job.tag}) step {step}: {name} holds 0x{got:08x} in "
+                           f"cycle {cycle}, where the decode takes it, but the case decodes with "
+                           f"0x{want:08x}")
+
+    def register_levels(self, name, start, value=lambda data: data):
+        level = np.full(len(self.in_level), start, dtype=np.int64)
+        changes = [(r, value(self.reg.get(f"{name[4:]}_RESET", 0))) for r in self.resets]
+        changes += [(max(w["aw"], w["w"]) + HOLDS, value(w["data"])) for w in self.writes
+                    if w["addr"] == self.reg[name]]
+        for cycle, data in sorted(changes, key=lambda c: c[0]):
+            level[min(cycle, len(level)):] = data
+        return level
+
     def epoch_at(self, cycle):
         current = self.epochs[0][1]
         for when, value in self.epochs:
@@ -333,19 +408,19 @@ class FlowModel:
             hdr = page.hdr
             epoch = self.epoch_at(page.taken_first)
             if hdr["epoch"] != epoch:
-                self.counters["page_drop"].add(page.span)
+                self.counters["page_drop"].add(page.dropped)
                 self.stale_pages.append(page)
                 continue
             if hdr["step"] != 0:
                 job = live.get(hdr["tag"])
                 if job is None:
-                    self.counters["page_drop"].add(page.span)
+                    self.counters["page_drop"].add(page.dropped)
                     continue
                 job.pages.setdefault(hdr["step"], []).append(page)
                 continue
             if hdr["tag"] in live:
-                self.counters["proto_err"].add(page.span)
-                self.counters["page_drop"].add(page.span, maybe=True)
+                self.counters["proto_err"].add(page.dropped)
+                self.counters["page_drop"].add(page.dropped, maybe=True)
                 self.notes.append(f"step-0 page for live tag {hdr['tag']} at cycle {page.first}")
                 continue
             if page.job is None or page.job < 0 or page.job >= len(plan):
@@ -389,15 +464,19 @@ class FlowModel:
                 pages = job.pages.get(step, [])
                 for page in pages:
                     if req is None or page.taken_first <= req.cycle:
-                        self.counters["page_drop"].add(page.span)
+                        self.counters["page_drop"].add(page.dropped)
                 job.pages[step] = [page for page in pages if req is not None and page.taken_first > req.cycle]
 
     def check_request_fields(self, req):
-        epoch = self.epoch_at(req.presented - 1)
-        offsets = self.cfg["offsets"][str(req.step)] if req.step in (1, 2) else []
+        """Epoch and offsets are those of the cycle before the request is first presented."""
+        sampled = req.presented - 1
+        epoch = self.epoch_at(sampled)
         want = 0
-        for k, value in enumerate(offsets):
-            want |= (value & 0xFF) << (8 * k)
+        if req.step == 1:
+            want = self.setting_at("OFS_STEP1", sampled) & 0xFFFFFF
+        elif req.step == 2:
+            want = (self.setting_at("OFS_STEP2_LO", sampled)
+                    | (self.setting_at("OFS_STEP2_HI", sampled) & 0xFFFFFF) << 32)
         if req.step not in (1, 2):
             self.error(f"read request for tag {req.tag} with step {req.step} at cycle {req.cycle}")
         if req.epoch != epoch:
@@ -429,7 +508,7 @@ class FlowModel:
             else:
                 req = outstanding.get(item["tag"])
                 if req is None or req.epoch != item["epoch"]:
-                    self.counters["rsp_drop"].add((cycle, cycle))
+                    self.counters["rsp_drop"].add(cycle)
                     continue
                 del outstanding[item["tag"]]
                 self.closed[id(req)] = item
@@ -449,6 +528,7 @@ class FlowModel:
         self.check_profile_status()
         self.check_reset_ports()
         self.check_status_only()
+        self.check_status_order()
         self.occupancy()
 
     def marks_for(self, job, after):
@@ -468,25 +548,32 @@ class FlowModel:
 
     def timeline(self):
         """Decodes in order of read completion, with the core and both channel pages.
-        Timers that reach their limit in one cycle expire lowest tag first, which the
-        replay of one job cannot see, so the replay is repeated with the expiry cycles
-        that the previous one ordered until they no longer change."""
+        Timers that reach their limit in one cycle expire lowest tag first, the read
+        timers depend on the conversion starts and discards of every read, and discards
+        take turns, none of which the replay of one job can see. So the replay is
+        repeated with the expiry cycles, conversion starts and discard cycles of the
+        previous one until they no longer change."""
         errors = len(self.errors)
         events = {name: len(counter.events) for name, counter in self.counters.items()}
-        self.slots = {}
-        for _ in range(EXPIRY_PASSES):
+        self.slots, self.discard_cycles, self.loads, settled = {}, {}, {}, None
+        self.stall = np.zeros(len(self.in_level), dtype=bool)
+        for _ in range(REPLAYS):
             del self.errors[errors:]
             for name, counter in self.counters.items():
                 del counter.events[events[name]:]
             for job in self.jobs:
                 job.allowed, job.end_window, job.queued, job.decode_steps = [], (NEVER, NEVER), {}, []
+                job.load_ends = {}
             self.candidates = []
             self.replay()
-            slots = self.order_expiries()
-            if slots == self.slots:
+            state = (self.order_expiries(), self.order_discards(), self.page_loads(),
+                     tuple((id(page), page.convert) for page in self.pages))
+            if state == settled:
                 return
-            self.slots = slots
-        self.error(f"timer expiries still move after {EXPIRY_PASSES} replays")
+            settled = state
+            self.slots, self.discard_cycles, self.loads = state[:3]
+            self.stall = self.input_stalls()
+        self.error(f"timer expiries, conversions or discards still move after {REPLAYS} replays")
 
     def replay(self):
         self.core_free = {}
@@ -496,8 +583,10 @@ class FlowModel:
         self.deviations = 0
         self.pending = []
         self.error_cycles = {rsp["cycle"] for rsp in self.closed.values() if rsp["error"]}
-        self.timer_waits = []
-        self.discards = []
+        self.discard_requests = []
+        self.end_decisions = set()
+        for page in self.pages:
+            page.convert = page.ready = page.discarded = None
         queue = []
         for job in self.jobs:
             page = job.pages[0][0]
@@ -510,7 +599,6 @@ class FlowModel:
             following = self.decode(job, step, e, after)
             if following is not None:
                 heapq.heappush(queue, (following, job.plan, step + 1, id(job), job))
-        self.refine_timers()
 
     def era_state(self, era):
         if era not in self.core_free:
@@ -594,32 +682,42 @@ class FlowModel:
         marks = [m for m in self.marks_for(job, after) if m <= natural]
 
         # Step-0 wait limit, counted from the cycle after job creation
-        if step == 0 and self.cfg.get("wait_limit"):
-            abort = marks[0] + (1 if marks[0] < e else 0) if marks else NEVER
-            expiry = self.expiry_at(job, 0, job.created + self.cfg["wait_limit"] + EXPIRY, min(e, abort))
-            if expiry < e and expiry < abort:
-                self.end_job(job, TIMEOUT, 0, expiry)
-                return None
+        if step == 0:
+            reached = self.wait_expiry(job.created + 1)
+            if reached < NEVER:
+                abort = marks[0] + (1 if marks[0] < e else 0) if marks else NEVER
+                expiry = self.expiry_at(job, 0, reached, min(e, abort))
+                if expiry < e and expiry < abort:
+                    self.end_job(job, TIMEOUT, 0, expiry)
+                    job.load_ends[0] = expiry
+                    return None
 
-        # Abort before the decode starts: the read is discarded, and a channel page it
-        # holds is free again in the cycle after the mark
+        # Abort before the decode starts: the read is discarded. The input discards a
+        # loading or converting read, the queue of the core a page that waits for it,
+        # and a channel page the read holds is free again in the cycle of its discard.
         if marks and marks[0] < start:
             mark = marks[0]
-            self.end_job(job, ABORTED, step, mark + 1)
-            last_page.convert, last_page.ready = min(convert, mark + 1), min(ready, mark + 1)
-            if mark < e:
-                self.discards.append(mark + 1)
-            if convert <= mark:
-                pages[which] = mark + 1
+            kind = "loading" if mark < e else "converting" if mark < ready else "queued"
+            gone = self.discard(job, step, mark, kind, convert if kind != "queued" else ready)
+            self.end_job(job, ABORTED, step, gone)
+            if kind == "loading":
+                last_page.convert = last_page.ready = None
+                job.load_ends[step] = gone
+            else:
+                last_page.convert, last_page.ready = convert, ready
+                last_page.discarded = gone
+            if kind != "loading" and convert <= mark:
+                pages[which] = gone
             job.decode_steps.append((step, start, None, False))
             return None
+        self.check_settings(job, step, convert, start)
 
         # Abort in decode: the decode stops at the first iteration end from the mark on
         if marks:
             stop = max(1, -(-(marks[0] - base) // t.t_iter))
             if stop < iterations or finish is None:
                 y = base + stop * t.t_iter
-                self.counters["decode"].add(span(start))
+                self.counters["decode"].add(start)
                 self.release(era, which, y)
                 self.end_job(job, ABORTED, step, y)
                 job.decode_steps.append((step, start, y, False))
@@ -630,7 +728,7 @@ class FlowModel:
             return None
 
         # A failed decode below the last step queues a request for the next step
-        self.counters["decode"].add(span(start))
+        self.counters["decode"].add(start)
         self.release(era, which, natural)
         job.decode_steps.append((step, start, natural, False))
         return self.wait_read(job, step + 1, natural)
@@ -639,10 +737,11 @@ class FlowModel:
         """End decision at y: the core and the decode's channel page are free again."""
         self.page_free[era][which] = y
         self.core_free[era] = y
+        self.end_decisions.add(y)
 
     def finish_decode(self, job, step, res, start, natural, which, finish):
         era = job.era
-        self.counters["decode"].add(span(start))
+        self.counters["decode"].add(start)
         job.allowed = [(finish, step, res)]
         y = natural
         packet = job.packet
@@ -677,14 +776,13 @@ class FlowModel:
         job.queued[step] = span(queued)
         count = PAGES[step]
         pages = job.pages.get(step, [])
-        seen = job.packet.status if job.packet else None
         complete = pages[count - 1].taken_last if len(pages) >= count else NEVER
         for k, page in enumerate(pages[:count]):
             if page.hdr["strobe"] != k or page.beats != 72:
                 self.error(f"job {job.plan}: page {k} of the step-{step} read is strobe "
                            f"{page.hdr['strobe']} with {page.beats} beats")
         for extra in pages[count:]:
-            self.counters["page_drop"].add(extra.span)
+            self.counters["page_drop"].add(extra.dropped)
 
         # Events that end the wait, as (cycle, rank, outcome). In one cycle an abort goes
         # first, then an error response, then a timer, and a read that completes in a
@@ -692,10 +790,11 @@ class FlowModel:
         events = []
         loading = pages[0].taken_first if pages else NEVER
         for mark in self.marks_for(job, queued + 1):
-            # A loading read ends once it is discarded, in the cycle after the mark
+            # A loading read ends once the input has discarded it
             if loading <= mark < complete:
-                self.discards.append(mark + 1)
-            events.append((mark + 1 if loading <= mark else mark, 0, ABORTED))
+                events.append((self.discard(job, step, mark, "loading", loading), 0, ABORTED))
+            else:
+                events.append((mark, 0, ABORTED))
         for s, rsp in job.responses:
             if s == step and rsp["error"]:
                 events.append((rsp["cycle"], 1, READ_ERROR))
@@ -704,155 +803,122 @@ class FlowModel:
         complete = NEVER if complete >= era_end else complete
 
         # Either timer limit makes the job a candidate for expiry until it ends otherwise
-        reached = []
-        if self.cfg.get("wait_limit"):
-            reached.append(queued + self.cfg["wait_limit"] + EXPIRY)
-        window = None
-        if self.cfg.get("read_timeout"):
-            lo, hi = self.read_timer_expiry(span(queued), self.cfg["read_timeout"], job, step)
-            if lo == hi:
-                reached.append(lo)
-            else:
-                window = (lo, hi)
-        if reached:
+        reached = [self.wait_expiry(queued + 1), self.read_expiry(queued + 1, job)]
+        if min(reached) < NEVER:
             live_until = min([cycle for cycle, _, _ in events] + [complete, era_end - 1])
             events.append((self.expiry_at(job, step, min(reached), live_until), 2, TIMEOUT))
         events = sorted(ev for ev in events if ev[0] < min(complete, era_end))
-        if (not events and complete == NEVER and era_end < NEVER
-                and (window is None or window[0] >= era_end)):
+        if not events and complete == NEVER:
+            if era_end == NEVER:
+                self.error(f"job {job.plan} (tag {job.tag}): waits for its step-{step} read, which never "
+                           f"completes, and nothing ends the wait")
+                job.allowed = []
             return None
-        first = events[0] if events else None
-        if first is None and complete == NEVER and (window is None or window[0] == NEVER):
-            self.error(f"job {job.plan} (tag {job.tag}): waits for its step-{step} read, which never "
-                       f"completes, and nothing ends the wait")
-            job.allowed = []
-            return None
-
-        # Outcomes: the first exact event or the completion, and a TIMEOUT wherever the
-        # read timer may expire before them
-        decided = first[0] if first else complete
-        choices = []
-        if decided < NEVER and (window is None or window[1] >= decided):
-            choices.append((first[2] if first else None, span(decided)))
-        if window is not None and window[0] < decided:
-            choices.append((TIMEOUT, (window[0], min(window[1], decided - 1))))
-        pick = choices[0]
-        for outcome, when in choices:
-            if seen is not None and seen["step"] == step and seen["outcome"] == outcome:
-                pick = (outcome, when)
-        outcome, when = pick
-        if window is not None:
-            self.timer_waits.append(dict(job=job, step=step, queued=queued, first=first,
-                                         decided=decided, outcome=outcome))
-        if outcome is None:
+        if not events:
             self.late_responses(job, step, complete)
             return complete
-        job.allowed = [(o, step, None) for o, _ in choices if o is not None]
-        job.end_window = when
+
+        ended, _, outcome = events[0]
+        job.allowed = [(outcome, step, None)]
+        job.end_window = span(ended)
+        job.load_ends[step] = ended
+        drop_after = ended if outcome != ABORTED else max(m for m in self.marks_for(job, queued + 1)
+                                                          if m <= ended)
         for page in pages[:count]:
-            if page.taken_first > when[1]:
-                self.counters["page_drop"].add(page.span)
-            elif page.taken_first > when[0]:
-                self.counters["page_drop"].add(page.span, maybe=True)
+            if page.taken_first > drop_after:
+                self.counters["page_drop"].add(page.dropped)
         return None
 
     def late_responses(self, job, step, complete):
         for s, rsp in job.responses:
             if s == step and rsp["error"] and rsp["cycle"] >= complete:
-                self.counters["rsp_late"].add((rsp["cycle"], rsp["cycle"]))
+                self.counters["rsp_late"].add(rsp["cycle"])
 
-    def read_timer_expiry(self, queued, limit, job, step, refined=False):
-        """READ_TIMEOUT counts the cycles from Y + 1 in which the input does not stall
-        and carries no page of another read, and expires in the cycle after the last one
-        it needs. With a beat in the input register a stall shows as input ready low.
-        With the register empty it cannot be seen, so from the last beat of a read up to
-        the next accepted beat we take the input as possibly stalled. The earliest expiry
-        counts every cycle with input ready high except those inside a page of another
-        read that completed. The latest also leaves out the possible stalls and every
-        cycle from the acceptance of another read's first beat to the taking of its last.
+    # Timers and discards
 
-        Refined, after the timeline, the stall after a read is certain up to the start
-        of its conversion and possible until its channel lists are ready, because the
-        conversion has read the strobe-count memory by then. The cycle in which a
-        loading read is discarded is a possible stall too."""
-        quiet = self.refined_quiet if refined else self.crude_quiet()
-        start_lo, start_hi = queued[0] + 1, queued[1] + 1
+    def wait_expiry(self, start):
+        """Expiry of a WAIT_LIMIT that counts every cycle from start: the first cycle in
+        which the count reaches the limit that the register holds in that cycle."""
+        limit = self.limits["wait"][start:]
+        elapsed = np.arange(len(limit))
+        hit = np.flatnonzero((limit > 0) & (elapsed >= limit))
+        return start + int(hit[0]) if len(hit) else NEVER
 
-        def expiry(start, strict):
-            counted = self.in_level[start:].astype(bool)
-            if strict:
-                counted &= ~quiet[start:]
-                for page in self.pages:
-                    if page.taken_last >= start and (page.hdr["tag"], page.hdr["step"]) != (job.tag, step):
-                        counted[max(page.first - start, 0):page.taken_last + 1 - start] = False
-            elif refined:
-                counted &= ~self.carried[start:] & ~self.stalled[start:]
-                own = [p for p in job.pages.get(step, []) if p.carried]
-                for page in own:
-                    counted[max(page.taken_first + 1 - start, 0):max(page.taken_last + 1 - start, 0)] = \
-                        self.in_level[max(page.taken_first + 1, start):max(page.taken_last + 1, start)] == 1
-            total = np.cumsum(counted)
-            if len(total) == 0 or total[-1] < limit:
-                return NEVER
-            return start + int(np.searchsorted(total, limit)) + EXPIRY
+    def read_expiry(self, start, job):
+        """Expiry of a READ_TIMEOUT that counts from start the cycles in which the input
+        does not stall and loads no page of another job."""
+        limit = self.limits["read"][start:]
+        if not limit.any():
+            return NEVER
+        counted = ~self.stall[start:]
+        for (plan, _), (lo, hi) in self.loads.items():
+            if plan != job.plan and hi >= start:
+                counted[max(lo - start, 0):hi + 1 - start] = False
+        elapsed = np.concatenate([[0], np.cumsum(counted)[:-1]])
+        hit = np.flatnonzero((limit > 0) & (elapsed >= limit))
+        return start + int(hit[0]) if len(hit) else NEVER
 
-        return (expiry(start_lo, False), expiry(start_hi, True))
-
-    def crude_quiet(self):
-        if not hasattr(self, "quiet"):
-            self.quiet = self.possible_stalls(bounded=False)
-        return self.quiet
-
-    def possible_stalls(self, bounded):
-        last = len(self.in_level)
-        quiet = np.zeros(last, dtype=bool)
-        firsts = sorted(page.first for page in self.pages)
+    def input_stalls(self):
+        """Cycles in which the input stalls, with or without a beat waiting: the block
+        disabled, from the cycle after a read is complete until its conversion has read
+        the strobe-count memory or the read is discarded, and the cycle in which a
+        loading read is discarded."""
+        stall = ~self.enabled.copy()
+        last = len(stall)
         for page in self.pages:
-            if page.beats != 72 or page.hdr["strobe"] != PAGES.get(page.hdr["step"], 0) - 1:
+            if page.convert is None:
                 continue
-            following = next((f for f in firsts if f > page.last), last - 1)
-            if bounded and page.ready is not None:
-                following = min(following, page.ready)
-            quiet[page.taken_last + 1:following + 1] = True
-        if bounded:
-            for cycle in self.discards:
-                if cycle < last:
-                    quiet[cycle] = True
-        return quiet
+            end = page.convert + CONV_READ
+            if page.discarded is not None:
+                end = min(end, page.discarded)
+            stall[page.taken_last + 1:min(end + 1, last)] = True
+        for (plan, step), cycle in self.discard_cycles.items():
+            if self.discard_kinds.get((plan, step)) == "loading" and cycle < last:
+                stall[cycle] = True
+        return stall
 
-    def refine_timers(self):
-        """Judge every read timer whose expiry was left as an interval again, once the
-        timeline knows when every read's channel lists are ready and which reads
-        completed."""
-        if not self.timer_waits:
-            return
-        self.refined_quiet = self.possible_stalls(bounded=True)
-        self.stalled = np.zeros(len(self.in_level), dtype=bool)
-        for page in self.pages:
-            if page.convert is not None:
-                self.stalled[page.taken_last + 1:page.convert + 1] = True
-        self.carried = np.zeros(len(self.in_level), dtype=bool)
-        for page in self.pages:
-            page.carried = False
+    def page_loads(self):
+        """Cycles in which the input loads each page of a read, by (job, page): from the
+        cycle after its first beat is taken (that cycle too for strobe 0) up to the cycle
+        in which its last beat is taken, or in which the read is abandoned or
+        discarded. Dropped pages load nothing."""
+        loads = {}
         for job in self.jobs:
-            for step, *_ in job.decode_steps:
-                for page in job.pages.get(step, [])[:PAGES[step]]:
-                    page.carried = True
-                    self.carried[page.taken_first + 1:page.taken_last + 1] = True
-        limit = self.cfg["read_timeout"]
-        for wait in self.timer_waits:
-            job, step, first, decided = wait["job"], wait["step"], wait["first"], wait["decided"]
-            lo, hi = self.read_timer_expiry(span(wait["queued"]), limit, job, step, refined=True)
-            allowed = []
-            if hi >= decided:
-                allowed.append(first[2] if first else None)
-            if lo < decided:
-                allowed.append(TIMEOUT)
-            if wait["outcome"] is None and None not in allowed:
-                self.error(f"job {job.plan} (tag {job.tag}): the read timer expires by cycle {hi}, "
-                           f"before its step-{step} read completes at cycle {decided}")
-            elif wait["outcome"] is not None:
-                job.allowed = [(o, step, None) for o in allowed if o is not None]
+            for step, pages in job.pages.items():
+                end = job.load_ends.get(step, NEVER)
+                for page in pages[:PAGES[step]]:
+                    if page.taken_first > end:
+                        continue
+                    lo = page.taken_first + (0 if page.hdr["strobe"] == 0 else 1)
+                    loads[(job.plan, id(page))] = (lo, min(page.taken_last, end))
+        return loads
+
+    def discard(self, job, step, mark, kind, order):
+        """Cycle in which the read or waiting page of an aborted job is discarded. The
+        replay asks in mark order, and the turns come from the previous replay."""
+        key = (job.plan, step)
+        self.discard_requests.append(dict(key=key, mark=mark, kind=kind, order=order, era=job.era))
+        return self.discard_cycles.get(key, mark + 1)
+
+    def order_discards(self):
+        """The input discards one read a cycle, the converting one first, and the queue of
+        the core one page a cycle, oldest first and never in the cycle of an end
+        decision. Every discard falls in the cycle after its mark at the earliest."""
+        cycles = {}
+        self.discard_kinds = {}
+        for side in ("input", "queue"):
+            mine = [d for d in self.discard_requests
+                    if (d["kind"] == "queued") == (side == "queue")]
+            mine.sort(key=lambda d: (d["era"], d["mark"], d["kind"] != "converting", d["order"]))
+            taken = set()
+            for d in mine:
+                cycle = d["mark"] + 1
+                while (d["era"], cycle) in taken or (side == "queue" and cycle in self.end_decisions):
+                    cycle += 1
+                taken.add((d["era"], cycle))
+                cycles[d["key"]] = cycle
+                self.discard_kinds[d["key"]] = d["kind"]
+        return cycles
 
     # Checks
 
@@ -881,7 +947,7 @@ class FlowModel:
                 continue
             outcome, step, res = match
             if outcome == TIMEOUT:
-                self.counters["timeout"].add((job.created, packet.accepted))
+                self.counters["timeout"].add(job.end_window)
             if res is None:
                 if s["iterations"] or s["corrected"] or packet.payload:
                     self.error(f"job {job.plan}: status-only outcome with payload or counts: "
@@ -976,28 +1042,30 @@ class FlowModel:
             if read["resp"] != 0:
                 self.error(f"read of 0x{read['addr']:04x} at cycle {read['r']} got response {read['resp']}")
             era = self.era_of(read["ar"])
-            since = (self.resets[era - 1], self.resets[era - 1] + 8) if era else (-NEVER, -NEVER)
-            at = (read["ar"], read["r"])
+            since = self.resets[era - 1] if era else -NEVER
             name = names.get(read["addr"])
             if name is not None:
-                lo, hi = self.counters[name].bounds(since, at)
+                lo, hi = self.counters[name].bounds(since, read["ar"])
+                self.counter_reads += 1
                 if not lo <= read["data"] <= hi:
                     self.error(f"CNT_{name.upper()} reads {read['data']} at cycle {read['r']}, the model "
                                f"gives {lo}" + (f" to {hi}" if hi != lo else ""))
+                elif lo != hi:
+                    self.inexact_counts += 1
                 continue
-            if read["addr"] == reg["REG_STATUS"] and self.end is not None and read["ar"] > self.end - 3000:
-                live = (read["data"] & reg["STATUS_LIVE_MASK"]) >> reg["STATUS_LIVE_SHIFT"]
-                if live or read["data"] & reg["STATUS_BUSY_MASK"]:
-                    self.error(f"STATUS reads 0x{read['data']:08x} at the end, expected idle with no live job")
+            if read["addr"] == reg["REG_STATUS"]:
+                self.check_status(read, since)
             if read["addr"] == reg["REG_IRQ_STATUS"]:
-                packet = reg["IRQ_PACKET"]
-                sure = any(since[1] <= p.accepted < read["ar"] - 4 for p in self.packets)
-                maybe = any(since[0] <= (p.presented or p.accepted) <= read["r"] for p in self.packets)
-                got = bool(read["data"] & packet)
-                if (sure and not got) or (got and not maybe):
+                # A W1C write clears the events before its execution cycle
+                cleared = [max(w["aw"], w["w"]) + 1 for w in self.writes
+                           if w["addr"] == reg["REG_IRQ_STATUS"] and w["data"] & reg["IRQ_PACKET"]
+                           and since <= max(w["aw"], w["w"]) < read["ar"]]
+                start = max(cleared + [since])
+                want = any(start <= p.accepted <= read["ar"] for p in self.packets)
+                if bool(read["data"] & reg["IRQ_PACKET"]) != want:
                     self.error(f"IRQ_STATUS reads 0x{read['data']:08x} at cycle {read['r']}: PACKET "
-                               f"{'must' if sure else 'cannot'} be set")
-                lo, hi = self.counters["proto_err"].bounds(since, at)
+                               f"should be {int(want)}")
+                lo, hi = self.counters["proto_err"].bounds(since, read["ar"])
                 got = bool(read["data"] & reg["IRQ_PROTO_ERR"])
                 if (lo and not got) or (got and not hi):
                     self.error(f"IRQ_STATUS reads 0x{read['data']:08x} at cycle {read['r']}: PROTO_ERR wrong")
@@ -1013,6 +1081,21 @@ class FlowModel:
                     want = t.t_iter | t.t_fixed << 16
                     if read["data"] != want:
                         self.error(f"PROF_TIMING({slot}) reads 0x{read['data']:08x}, expected 0x{want:08x}")
+
+    def check_status(self, read, since):
+        """Live jobs count up in the creation cycle and down with the handshake of the
+        status beat, and a read sees the events of its acceptance cycle. Busy shows the
+        cycle after the acceptance, set from a decode start to its end decision."""
+        reg = self.reg
+        at = read["ar"]
+        live = sum(1 for job in self.jobs if since <= job.created <= at and job.end > at)
+        busy = any(start <= at + 1 <= end for job in self.jobs if job.created >= since
+                   for _, start, end, _ in job.decode_steps if end is not None)
+        got_live = (read["data"] & reg["STATUS_LIVE_MASK"]) >> reg["STATUS_LIVE_SHIFT"]
+        got_busy = bool(read["data"] & reg["STATUS_BUSY_MASK"])
+        if got_live != live or got_busy != busy:
+            self.error(f"STATUS reads 0x{read['data']:08x} at cycle {read['r']} ({got_live} live, busy "
+                       f"{int(got_busy)}), the model gives {live} live, busy {int(busy)}")
 
     def commit_done_at(self, cycle):
         """COMMIT_DONE as set by a commit whose profile has read valid and cleared by a
@@ -1077,6 +1160,24 @@ class FlowModel:
                                f"{packet.presented} while the decode packet of job {job.plan} was pending "
                                f"(end decision by {since}, presented at {presented})")
 
+    def check_status_order(self):
+        """Status-only packets leave in the order in which their jobs ended, and jobs that
+        end in one cycle lowest tag first."""
+        previous = {}
+        for packet in sorted(self.packets, key=lambda p: p.accepted):
+            job = packet.job
+            if packet.payload or job is None or job.end_window[0] >= NEVER:
+                continue
+            key = (job.end_window[0], job.tag)
+            if packet.presented is not None and packet.presented <= key[0]:
+                self.error(f"status-only packet of tag {job.tag} presented at cycle {packet.presented}, "
+                           f"before its job ends at {key[0]}")
+            last = previous.get(job.era)
+            if last is not None and key < last[0]:
+                self.error(f"status-only packet of tag {job.tag} (job ended at {key[0]}) left after the one "
+                           f"of tag {last[1]} (job ended at {last[0][0]})")
+            previous[job.era] = (key, job.tag)
+
     def occupancy(self):
         """Most jobs live at once, and most requests queued and not yet sent."""
         live = [(j.created, 1) for j in self.jobs] + [(j.end, -1) for j in self.jobs if j.end < NEVER]
@@ -1122,6 +1223,13 @@ class FlowModel:
                 if cycle != end:
                     self.error(f"{port} transfer offered in the first cycle after reset (cycle {end}) "
                                f"was taken at cycle {cycle}")
+
+
+def byte_word(values, mask=0xFF):
+    word = 0
+    for k, value in enumerate(values):
+        word |= (int(value) & mask) << (8 * k)
+    return word
 
 
 def payload_beats(symbols):
