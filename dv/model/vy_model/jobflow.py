@@ -33,7 +33,7 @@ EPOCH_IN_USE = 2
 
 # Replays of the timeline allowed for timer expiries, conversion starts and discards
 # to settle
-REPLAYS = 8
+REPLAYS = 200
 
 # A register holds a written value from the cycle after the write executes
 HOLDS = 2
@@ -170,6 +170,7 @@ class FlowModel:
         self.checked_latency = 0
         self.deviations = 0
         self.counter_reads = 0
+        self.replays = 0
         self.inexact_counts = 0
         self.outcomes = {}
 
@@ -557,7 +558,7 @@ class FlowModel:
         events = {name: len(counter.events) for name, counter in self.counters.items()}
         self.slots, self.discard_cycles, self.loads, settled = {}, {}, {}, None
         self.stall = np.zeros(len(self.in_level), dtype=bool)
-        for _ in range(REPLAYS):
+        for self.replays in range(1, REPLAYS + 1):
             del self.errors[errors:]
             for name, counter in self.counters.items():
                 del counter.events[events[name]:]
