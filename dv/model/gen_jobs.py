@@ -2453,6 +2453,54 @@ def race_cfg_ctrl(s):
     s.live_jobs(0)
 
 
+# The conversion has read the whole strobe-count memory in C + 143, and the input
+# stalls from the cycle after the read is complete up to then
+CONV_READ = schedule.CONV_CYCLES - 1
+
+
+def race_timer_freeze(s):
+    """The read timer of tag 7 counts while tag 2's step-1 read is loaded and converted.
+    The three pages, taken back to back from cycle f, freeze it in f to f + 71, f + 73
+    to f + 143 and f + 145 to f + 215, and the stall after the read until C + 143 with C
+    = f + 216 freezes 143 more cycles, so it expires 357 cycles after Y + READ_TIMEOUT
+    + 1. An error response in that cycle ends the job READ_ERROR, and one cycle later
+    the job has ended TIMEOUT."""
+    s.begin(epoch=9, iter_max=[1, 1, 10])
+    limit = 600
+    frozen = BEATS + 2 * (BEATS - 1) + CONV_READ
+    for n, late in enumerate((0, 1)):
+        waiting, loaded = 7 + n, 2 + n
+        s.timeline_reset()
+        s.write(REG["REG_READ_TIMEOUT"], limit)
+        first, second = s.bad(1), s.bad(1)
+        read = s.send_read(f"t{n}", first, tag=waiting, step=0, last_step=1)
+        s.send_read(f"l{n}.0", second, tag=loaded, step=0, last_step=1)
+        s.decoded(read, 1)
+        s.decoded(f"l{n}.0", 1)
+        s.request(waiting, 1)
+        s.request(loaded, 1)
+        step1 = s.send_read(f"l{n}.1", second, tag=loaded, step=1, last_step=1)
+        s.add("CYCLE", step1, f"l{n}.1.0.first", 3 * BEATS - 1)
+        s.response(loaded)
+        r = s.decode(second, 1)
+        s.decoded(step1, r["iterations"], s.expect_decode(loaded, r, step=1))
+        expiry = s.decode_end(1) + limit + 1 + frozen + late
+        s.add("AT", read, expiry)
+        s.response(waiting, error=1, name=f"t{n}.rsp")
+        s.add("CYCLE", "rsp", read, expiry)
+        if late == 0:
+            s.expect(waiting, READ_ERROR, step=1)
+        else:
+            s.expect(waiting, TIMEOUT, step=1)
+            s.counters["timeout"] += 1
+        s.packets_seen(limit=3000)
+        s.write(REG["REG_READ_TIMEOUT"], 0)
+        s.read(REG_CNT["timeout"], s.counters["timeout"])
+        s.read(REG_CNT["decode"], s.counters["decode"])
+        s.live_jobs(0)
+    s.add("NOREQ")
+
+
 SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs_timer, jobs_input,
                                      jobs_profile, jobs_reset, jobs_request_order,
                                      jobs_request_age, race_axil, race_profile,
@@ -2467,7 +2515,8 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      jobs_disable_busy,
                                      race_abort_start_sweep, jobs_reset_read, jobs_unmapped,
                                      jobs_epoch, jobs_irq, race_cfg_itermax, race_cfg_gamma,
-                                     race_cfg_llr, race_cfg_ofs, race_cfg_ctrl)}
+                                     race_cfg_llr, race_cfg_ofs, race_cfg_ctrl,
+                                     race_timer_freeze)}
 
 
 def main():
