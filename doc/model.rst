@@ -270,36 +270,57 @@ the outcome, step and decode that the interface allows for that job. Because the
 schedule does not depend on the data, every decode start, iteration end and end
 decision is an exact cycle, and so are the events that race with them:
 
-- an abort mark, two cycles after the later handshake of the ``ABORT`` write;
-- a ``WAIT_LIMIT`` expiry, counted from the cycle after the end decision that queues
-  the request, or for step 0 from the cycle after job creation;
+- an abort mark, two cycles after the later handshake of the ``ABORT`` write, and the
+  discard of the aborted read or page that follows it;
+- a timer expiry, counted from the cycle after the end decision that queues the
+  request, or for a step-0 ``WAIT_LIMIT`` from the cycle after job creation;
 - an error response, and the completion of a read in the cycle in which the block
   takes its last beat;
-- the cycle after an abort mark, in which the channel page of a job aborted before its
-  decode is free again;
 - the drop of every page whose first beat is taken after its job has ended.
 
 In one cycle an abort goes first, then an error response, then a timer, and a read
 that completes in the cycle of any of them wins. Timers that reach their limit in the
 same cycle expire one per cycle, lowest tag first, and none in a cycle with an error
-response. The replay of one job cannot see the others, so the model replays the whole
-timeline again with the expiry cycles that the previous replay ordered, until they no
-longer move. So far every trace has settled after at most two replays. For example, with ``WAIT_LIMIT`` at
-3,000 and an end decision at cycle 10,000, the job ends TIMEOUT at 13,001 unless the
-last beat of its read is taken by then.
+response. For example, with ``WAIT_LIMIT`` at 3,000 and an end decision at cycle
+10,000, the job ends TIMEOUT at 13,001 unless the last beat of its read is taken by
+then.
 
-``READ_TIMEOUT`` is the one timer the model cannot count to the cycle. It is frozen
-while the input stalls, and with an empty input register a stall shows nothing at the
-port. We therefore keep its expiry as an interval. Both bounds take the input as
-stalled from the last beat of a read until its conversion starts, because the
-strobe-count memory holds the read until then. The earliest expiry counts every other
-cycle with input ready high outside the pages of other reads that completed. The
-latest also takes the input as stalled from the start of that conversion until the
-next accepted beat or until the read's channel lists are ready, whichever comes first,
-and leaves out every cycle of every other page, dropped ones included. Where the
-interval meets another event, the model accepts both outcomes and follows the one
-that the packet shows. Counter reads are judged as ranges too, because the interface
-does not give the cycle in which an event reaches a counter.
+A written register value counts from the cycle of the write's BVALID, two cycles after
+its acceptance, and the model keeps the enable, both timer limits, the offsets and the
+decode settings of every cycle. A request must carry the epoch and offsets of the cycle
+before it is first presented. The decodes of a case are computed with its own
+``GAMMA``, ``ITER_MAX`` and region tables, so the model fails a decode that finds
+other values in the cycle it takes them (the decode start, and the cycle after the
+conversion start for the table).
+
+``READ_TIMEOUT`` counts the cycles in which the input neither stalls nor loads a page
+of another job. The stalls are the cycles with ``CTRL.enable`` clear, the cycles from
+the one after a read completes to C + 143 of its conversion (or to its discard), and
+the cycle in which a loading read is discarded. A page loads from the cycle after the
+block takes its first beat (that cycle too for strobe 0) to the cycle of its last
+beat, or of the end of its job. None of this shows at the ports while the input
+register is empty, but all of it follows from the replay, whose conversion starts in
+turn depend on the timers. Discards take turns as well: the input discards one read a
+cycle, the converting one first, and the queue of the core one page a cycle, never in
+an end decision. The model therefore replays the whole timeline again with the expiry
+cycles, conversion starts, page loads and discard cycles of the previous replay, until
+they no longer move. Each replay fixes the earliest event that moved, so a trace with
+many timeouts takes longer. Most traces settle within five replays, and
+``flow_dunlin``, where a ``READ_TIMEOUT`` of 650 ends 14 jobs, takes 45 (3 s). Random
+traffic rarely puts an event within a cycle of an expiry, so moving the end of the
+conversion stall by one cycle changes no outcome of ``flow_dunlin``, ``flow_grosbeak``
+or ``flow_jackdaw``, while leaving out the stall or the page loads fails
+``flow_dunlin`` and ``flow_jackdaw``. The cycle
+itself is pinned by the directed case ``race_timer_freeze``.
+
+Every counter read is judged against an exact count. A read accepted in cycle A sees
+the events of cycle A and earlier: a dropped page or a step-0 page with a live tag in
+the cycle in which the block takes its first beat, a dropped or late response in its
+handshake, a decode at its start and a timeout in the cycle the job ends. The one
+event the model cannot place is the step-0 page with a live tag in ``CNT_PAGE_DROP``,
+which the interface calls dropped without saying whether that counter takes it, and
+which the job-flow traffic never sends. ``STATUS`` and the ``PACKET`` bit of
+``IRQ_STATUS`` are judged the same way at every read.
 
 Replaying the trace of a soak case takes well under a second, and most of the run
 time of ``check_flow.py`` is the start-up of galois. The model needs no simulator, so
@@ -397,13 +418,15 @@ others that stop at other iterations, and that the batched syndrome agrees with 
 times c computed by galois. The schedule tests pin the idle latency and a read whose
 last beat meets the end decision that frees its channel page, and the job-flow tests
 replay short port traces in which a beat waits in the input register, a read timer is
-frozen, an abort mark falls next to the decode start or the end decision, a
-step-0 wait limit expires in the cycle in which the read completes or one cycle
-earlier, and a request presented before its job was aborted leaves after a new job has
-taken the tag. Another test expects an abort accepted in cycle a to reach a job created
-in a + 1 or a + 2. The model sets the mark in a + 2 and lets it reach only jobs created
-before that cycle, so the test is marked as an expected failure until the interface
-says which is right.
+frozen by a conversion, a page of another job or a cleared enable, a limit written
+below the count expires at once, an abort mark falls next to the decode start or the
+end decision, a step-0 wait limit expires in the cycle in which the read completes or
+one cycle earlier, discards take their turns, a counter read and a ``STATUS`` read
+meet their events in the cycle of their acceptance, a ``GAMMA`` or offsets write meets
+the cycle in which it is taken, and a request presented before its job was aborted
+leaves after a new job has taken the tag. Another test expects an abort accepted in
+cycle a to reach a job created in a + 1 or in a + 2, the cycle of its mark, and not
+one created in a + 3.
 
 Accuracy
 --------

@@ -239,11 +239,13 @@ case                        purpose
 ``jobs_disable``            the block disabled through ``CTRL`` for at least 300 cycles
                             with the next beat offered: in mid-page, while the first beat
                             of a read waits out the conversion of the read before it, with
-                            the disable accepted one cycle before and in the cycle of the
-                            last beat of a read, and with an empty input register while a
-                            page is offered. The waiting beat is taken once, after the
-                            enable, no job is created while the block is disabled, input
-                            ready rises one or two cycles after the enable is accepted,
+                            the disable accepted two cycles before, one cycle before and
+                            in the cycle of the last beat of a read, and with an empty
+                            input register while a page is offered. The waiting beat is
+                            taken once, in the cycle the set enable arrives, no job is
+                            created while the block is disabled, input ready rises two
+                            cycles after the enable is accepted, a last beat that waited
+                            is taken then and its wait counts in the packet's latency,
                             and every packet is bit-exact
 ``race_axil``               a read and a write of the same register accepted in the same
                             cycle, the read one cycle after the write and one cycle before
@@ -314,6 +316,29 @@ case                        purpose
                             cycle before to two cycles after the first one's end decision:
                             ``CNT_TIMEOUT`` counts both every time, and the read timers
                             end lowest tag first
+``race_timer_freeze``       a read timer counting while another job's step-1 read is
+                            loaded with its pages back to back and converted: frozen for
+                            the three pages except the first-beat cycles of the second
+                            and third, and up to C + 143, so an error response in the
+                            predicted expiry cycle ends the job READ_ERROR and one cycle
+                            later finds it ended TIMEOUT
+``race_cfg_itermax``        an ``ITER_MAX`` write that the register holds from the cycle
+                            of a decode start, one cycle later and from inside the first
+                            iteration: only the first decode runs under the new limit
+``race_cfg_gamma``          the same for ``GAMMA``, the last write inside the second
+                            iteration: only the first decode uses the new offsets
+``race_cfg_llr``            ``LLR_STEP0`` and ``LLR_STEP1`` writes that the register holds
+                            from the cycle after a conversion start, or one cycle later:
+                            only the first read of each pair converts with the new table
+``race_cfg_ofs``            ``OFS_STEP1`` and ``OFS_STEP2_LO`` rewritten at one cycle per
+                            run from three cycles before to 34 after the end decision
+                            that queues the request, so that the check of every request
+                            against the registers in the cycle before its presentation
+                            meets that cycle and the one before it
+``race_cfg_ctrl``           a ``CTRL.epoch`` write that the register holds from the cycle
+                            in which the block takes the first beat of a step-0 page of
+                            the new epoch, or one cycle later: the page creates its job,
+                            then it is dropped and counted
 ``race_commit_read``        a read of a profile entry that waits while another profile
                             commits, with a write to the same entry in the same cycle or
                             the next: the read returns the old value, and in the same
@@ -363,8 +388,8 @@ Every transfer on every port is written to ``trace.txt`` with its cycle. The job
 model (``dv/model/vy_model/jobflow.py``, run by ``dv/model/check_flow.py``) replays it.
 Because the schedule does not depend on the data, the model knows from the cycles at
 the ports when every decode starts and when each of its iteration ends falls, so it
-can tell where an abort or a timer expiry lands. Every time is an exact cycle except
-the expiry of ``READ_TIMEOUT`` (see below). It checks:
+can tell where an abort or a timer expiry lands. Every time is an exact cycle. It
+checks:
 
 - exactly one packet per job, and none for a job that a reset removed;
 - outcome, step, iterations, corrected count and payload bit for bit against the
@@ -380,17 +405,21 @@ the expiry of ``READ_TIMEOUT`` (see below). It checks:
   request whose job ended while it was queued may be missing. Behind such a cancelled
   request the queuing cycle of the tag's next request is known only to lie between its
   decode and its departure, so that request is never judged as overtaken;
-- request fields, one outstanding request per tag, the epoch of every request. A
+- request fields, one outstanding request per tag, and the epoch and offsets of every
+  request against the registers in the cycle before its first presentation. A
   request belongs to the job of its tag that was live when it was first presented,
   because a presented request is sent even after its job has ended. When a job is
   aborted while its request is held at the port and a new job takes the tag, the old
   request and the pages that answer it are not the new job's. Those pages, and any
   page that reaches a job before its own request has been sent, must be dropped and
   counted in ``CNT_PAGE_DROP`` (``flow_merlin``);
-- no status-only packet starts while a decode packet is pending;
-- the counters, ``IRQ_STATUS`` and ``STATUS`` at the end and after the reset,
-  ``PROF_TIMING`` after every commit, and a cleared valid bit in ``PROF_STATUS`` after a
-  table write;
+- no status-only packet starts while a decode packet is pending, and status-only
+  packets leave in the order their jobs ended, lowest tag first within a cycle;
+- every counter, ``STATUS`` and the ``PACKET`` and ``PROTO_ERR`` bits of
+  ``IRQ_STATUS`` exactly, at the end and after the reset, ``PROF_TIMING`` after every
+  commit, and a cleared valid bit in ``PROF_STATUS`` after a table write;
+- the decode settings and region tables that every decode finds in the registers
+  when it takes them, which must be those the case decoded with;
 - every register access gets OKAY, every port takes its transfer in the first cycle
   after reset, and a read of ``CTRL`` in that cycle returns the reset value;
 - at least 32 live jobs at once where the case asks for it (``expect_live``).
@@ -409,12 +438,15 @@ M before the cycle of the decode start         ABORTED at the decode's step, no 
 M at or after the decode start, up to its      the decode stops at the first Y_i at or
 end decision                                   after M and ends ABORTED, unless that Y_i
                                                finishes the job
-M while the job waits for its read             ABORTED, in M + 1 if a page of the read has
-                                               been taken
+M while the job waits for its read             ABORTED, at the discard of the loading
+                                               read if a page of it has been taken
 ``WAIT_LIMIT``                                 expiry at Y + ``WAIT_LIMIT`` + 1, at step 0
                                                at creation + ``WAIT_LIMIT`` + 1. Timers
                                                that meet expire one per cycle, lowest tag
                                                first, and none with an error response
+``READ_TIMEOUT``                               expiry once it has counted its limit in
+                                               cycles from Y + 1 without an input stall
+                                               or a page load of another job
 error response                                 READ_ERROR before the read completes, a
                                                late response from the completion cycle on
 page in flight when its job ends               drained and not counted. Pages whose first
@@ -425,18 +457,16 @@ page in flight when its job ends               drained and not counted. Pages wh
 In one cycle an abort goes before an error response, which goes before a timer, and
 a read that completes in that cycle goes before all three.
 
-The expiry of ``READ_TIMEOUT`` is kept as an interval, because a stall with an empty
-input register shows no low ready at the port. Both bounds freeze the timer from the
-last beat of a read until its conversion starts. The earliest expiry counts every other
-cycle with input ready high outside the pages of other reads that completed. The
-latest also leaves out every cycle from the acceptance of another page's first beat
-to the taking of its last, the cycle in which a loading read is discarded, and the
-cycles from the start of a conversion to the earlier of the next accepted beat and the
-cycle in which its channel lists are ready. Where the interval meets another event,
-both outcomes are accepted and the model follows the one that the packet shows. A
-request queued for a job that then ends may still leave or not, and counter reads are
-judged as ranges, because the interface does not give the cycle in which an event
-reaches a counter.
+The model keeps ``CTRL.enable``, both timer limits and the other settings as the
+registers hold them in every cycle, from two cycles after each write's acceptance.
+``READ_TIMEOUT`` is frozen while the block is disabled, from the cycle after a read
+completes to C + 143 of its conversion, in the cycle of a loading read's discard and
+while the input loads a page of another job. None of these shows at the ports while
+the input register is empty, so the model takes them from its own replay, and it
+replays the trace until the expiries, conversion starts and discard turns no longer
+move. A request queued for a job that then ends may still leave or not. A counter
+read sees every event up to the cycle of its acceptance, each in the cycle the
+Interface document gives it.
 
 The job-flow traffic never sends a malformed page, a step-0 page for a live tag or
 one naming an invalid profile, and never writes a profile that a job references, so
@@ -690,17 +720,24 @@ order of ``vy_sched`` carry their own assertions.
 
 The testbench checks the input ready rule in every case. A beat stays in the input
 register from its acceptance to the next cycle with ready high, so the testbench knows
-from the port whether the register is empty. Ready must be high while the block is
-enabled and the register is empty, and low while the block is disabled. The testbench
-follows ``CTRL.enable`` from the writes on the bus. The Interface document does not say in
-which cycle a ``CTRL`` write reaches the input, so in the cycle in which the write
-executes (one cycle after the later of its AW and W handshakes) both the old and the
-new value are allowed, and from the next cycle only the new one. The RTL takes the
-later cycle. The check is shown to fail on planted faults by the checker probes of
-the Mutation testing document. A stall with a beat in the register cannot be seen at the port,
-so this check cannot catch a ready that stays high one cycle into such a stall. The
-beat accepted in that cycle overwrites the waiting one, and only the packet checks
-can see the result.
+from the port whether the register is empty. It follows ``CTRL.enable`` from the
+writes on the bus, and a written enable reaches the input two cycles after the later
+of the write's AW and W handshakes, in the cycle of its BVALID. From that cycle on
+ready must be low while the enable is clear, and high while it is set and the register
+is empty. The older check of ``tb_top`` still allows either value in the cycle before,
+and the exact one in ``tb_flow.svh`` subsumes it. The checks are shown to fail on
+planted faults by the checker probes of the Mutation testing document. A stall with a
+beat in the register cannot be seen at the port, so neither can catch a ready that
+stays high one cycle into such a stall. The beat accepted in that cycle overwrites the
+waiting one, and only the packet checks can see the result.
+
+The same record of register writes gives the epoch and offsets that each read request
+must carry, those of the cycle before the request is first presented, and the channel
+model checks every request against them. The channel model also notes the cycle in
+which the block takes every accepted beat. A decode line of a script case can name the
+cycle in which the last beat of its read must be taken, for a beat that waited in the
+input register while the block was disabled, and the latency timeline then starts
+from that cycle.
 
 Formal proofs
 -------------
