@@ -133,11 +133,13 @@ class Script:
         pages, regions = channel.TlcChannel(word.snr_db).read(word.voltage, self.offsets[step])
         return pages, regions
 
-    def decode(self, word, step, limit=None):
+    def decode(self, word, step, limit=None, gamma=None, table=None):
         _, regions = self.strobes(word, step)
         limit = self.iter_max[step] if limit is None else limit
-        values = ems.table_values(regions, self.tables[step])[None]
-        res = ems.decode(self.profile, values, self.gamma[0], self.gamma[1], limit, workers=1)
+        gamma = self.gamma if gamma is None else gamma
+        table = self.tables[step] if table is None else table
+        values = ems.table_values(regions, table)[None]
+        res = ems.decode(self.profile, values, gamma[0], gamma[1], limit, workers=1)
         return dict(success=bool(res.success[0]), iterations=int(res.iterations[0]),
                     corrected=int(res.corrected[0]), decisions=res.decisions[0])
 
@@ -244,8 +246,11 @@ class Script:
         outcome = SUCCESS if result["success"] else FAIL
         return self.expect(tag, outcome, step, profile, result)
 
-    def decoded(self, read, iterations, packet=-1, profile=0):
-        self.timeline.append(f"DEC {read} {profile} {iterations} {packet}")
+    def decoded(self, read, iterations, packet=-1, profile=0, taken=None):
+        """A decode of the read. taken gives (label, offset) for a read whose last beat
+        waits in the input register and is taken offset cycles after the label."""
+        held = f" {taken[0]} {taken[1]}" if taken else ""
+        self.timeline.append(f"DEC {read} {profile} {iterations} {packet}{held}")
         self.counters["decode"] += 1
 
     def dropped(self, read, event, offset):
@@ -890,9 +895,12 @@ def jobs_reset(s):
 AXI_DELAY = 3
 
 # A register write executes in the cycle after its acceptance, and an abort mark is set
-# in the cycle after the ABORT write executes
+# in the cycle after the ABORT write executes. The register holds a written value from
+# the cycle after the execution, and a job that takes a setting in that cycle or later
+# sees it.
 EXECUTE = 1
 ABORT_MARK = 2
+HOLDS = 2
 
 # The block takes a beat from its input register, and so creates a job, in the cycle
 # after the port accepted it while the input does not stall
@@ -1735,16 +1743,15 @@ def set_enable(s, enable, lead=()):
 
 
 def enable_aimed(s, name):
-    """Enables the block with a write accepted in a known cycle. The interface leaves
-    open whether the input follows CTRL in the cycle in which the write executes or in
-    the next one, so input ready must rise in one of those two cycles."""
+    """Enables the block with a write accepted in a known cycle. The enable reaches the
+    input when the register holds it, and input ready rises in that cycle."""
     s.add("AXIDELAY", 0)
     s.add("MARK", s.label(name))
     set_enable(s, 1)
     s.add("AXIDELAY", AXI_DELAY)
     aimed(s, name, 0)
     s.add("WAIT", 4)
-    s.add("CYCLE", "tready", name, 1, 2)
+    s.add("CYCLE", "tready", name, HOLDS)
 
 
 def jobs_disable(s):
@@ -1795,12 +1802,14 @@ def jobs_disable(s):
     s.decoded(read, second_result["iterations"], s.expect_decode(4, second_result))
     s.packets_seen()
 
-    # The last beat of a read: the disable is accepted one cycle before and in the cycle
-    # in which the port accepts that beat, so one of the two runs leaves it waiting
-    # whichever cycle the input follows CTRL in. The read is complete only when the
-    # beat is taken, which the latency timeline cannot express, so these decodes are
-    # checked for their packets only.
-    for n, offset in enumerate((-1, 0)):
+    # The last beat of a read, with the disable accepted two cycles before the port
+    # accepts that beat, one cycle before and in the same cycle. The cleared enable
+    # arrives two cycles after the acceptance. In the first run it finds the beat before
+    # the last one in the input register, so the port accepts the last beat as the set
+    # enable arrives. In the second it finds the last beat there, so the read completes
+    # only when the set enable arrives, and that wait counts in the latency. In the third
+    # the read is complete before the enable clears.
+    for n, offset in enumerate((-2, -1, 0)):
         name = f"d{n}"
         w, r = s.good()
         s.add("AXIDELAY", 0)
@@ -1814,8 +1823,16 @@ def jobs_disable(s):
         enable_aimed(s, f"{name}.on")
         s.add("JOIN")
         s.add("CYCLE", f"{read}.first", name, 0)
-        s.expect_decode(5 + n, r)
-        s.counters["decode"] += 1
+        packet = s.expect_decode(5 + n, r)
+        if offset + HOLDS < TAKE:
+            s.add("CYCLE", read, f"{name}.on", HOLDS)
+            s.decoded(read, r["iterations"], packet)
+        elif offset + HOLDS == TAKE:
+            s.add("CYCLE", read, name, BEATS - 1)
+            s.decoded(read, r["iterations"], packet, taken=(f"{name}.on", HOLDS))
+        else:
+            s.add("CYCLE", read, name, BEATS - 1)
+            s.decoded(read, r["iterations"], packet)
         s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -2203,6 +2220,287 @@ def jobs_irq(s):
     s.check_counters()
 
 
+# Configuration writes aimed at the cycle in which a job takes the setting. A write
+# accepted HOLDS cycles before that cycle is used, one accepted a cycle later is not.
+
+def packet_of(result, profile):
+    k = profile.payload_symbols
+    return (result["success"], result["iterations"], result["corrected"],
+            tuple(payload_beats(result["decisions"][:k])))
+
+
+def telling(s, snr_db, old, new, step=0, limit=None):
+    """A codeword whose step-0 packet differs between two decode settings, given as
+    keyword arguments of Script.decode. Its step-0 decode must fail within limit
+    iterations when the setting is for a later step."""
+    while True:
+        w = s.word(snr_db)
+        if step and s.decode(w, 0, limit)["success"]:
+            continue
+        a, b = s.decode(w, step, **old), s.decode(w, step, **new)
+        if packet_of(a, s.profile) != packet_of(b, s.profile):
+            return w, a, b
+
+
+def iter_word(limits):
+    word = 0
+    for step, limit in enumerate(limits):
+        word |= (limit << REG["ITER_MAX_SHIFT"](step)) & REG["ITER_MAX_MASK"](step)
+    return word
+
+
+def gamma_word(gamma):
+    return field("GAMMA_CH", gamma[0]) | field("GAMMA_C2V", gamma[1])
+
+
+def decode_start_race(s, name, tag, word, addr, data, late):
+    """Step-0 read of an idle block and a write that the register holds from late
+    cycles after the decode start."""
+    t = s.timing
+    read = s.send_read(f"{name}0", word, tag=tag, step=0)
+    accepted = t.t_in + t.t_conv + late - HOLDS
+    s.add("AXIDELAY", 0)
+    s.add("AT", read, accepted)
+    s.write(addr, data)
+    aimed(s, read, accepted)
+    s.add("AXIDELAY", AXI_DELAY)
+    return read
+
+
+def race_cfg_itermax(s):
+    """ITER_MAX rises from 1 to 4 with a write that the register holds from the cycle
+    of a decode start, then from one cycle later, then from inside the first iteration.
+    Only the first decode runs on under the new limit, the others fail after one
+    iteration, because a decode keeps its limit."""
+    old, new = [1, 10, 10], [4, 10, 10]
+    s.begin(epoch=3, iter_max=old)
+    for n, late in enumerate((0, 1, s.timing.t_iter // 2)):
+        w, at_old, at_new = telling(s, 12.0, dict(limit=1), dict(limit=4))
+        read = decode_start_race(s, f"i{n}", 1 + n, w, REG["REG_ITER_MAX"], iter_word(new), late)
+        r = at_new if late == 0 else at_old
+        s.decoded(read, r["iterations"], s.expect_decode(1 + n, r))
+        s.packets_seen()
+        s.set_iter_max(old)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def race_cfg_gamma(s):
+    """GAMMA changes with a write that the register holds from the cycle of a decode
+    start, then from one cycle later, then from inside the second iteration. Only the
+    first decode uses the new offsets, because a decode keeps its offsets."""
+    old, new = (8, 8), (20, 2)
+    s.begin(epoch=3, iter_max=[3, 10, 10])
+    for n, late in enumerate((0, 1, s.timing.t_iter * 3 // 2)):
+        w, at_old, at_new = telling(s, 11.5, dict(gamma=old), dict(gamma=new))
+        read = decode_start_race(s, f"g{n}", 1 + n, w, REG["REG_GAMMA"], gamma_word(new), late)
+        r = at_new if late == 0 else at_old
+        s.decoded(read, r["iterations"], s.expect_decode(1 + n, r))
+        s.packets_seen()
+        s.write(REG["REG_GAMMA"], gamma_word(old))
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def conversion_race(s, name, tag, word, step, addr, data, late):
+    """The last page of a read sent in the background, and a write that the register
+    holds from late cycles after the cycle in which the conversion takes its table, one
+    cycle after the conversion start. The block is idle, so the conversion starts as
+    the read completes."""
+    mark = s.label(f"{name}.mark")
+    strobes = list(range(len(s.strobes(word, step)[0])))
+    if len(strobes) > 1:
+        s.send_read(f"{name}.head", word, tag=tag, step=step, last_step=step,
+                    strobes=strobes[:-1])
+    s.add("MARK", mark)
+    read = s.send_read(name, word, tag=tag, step=step, last_step=step, strobes=strobes[-1:],
+                       lead=delayed(PAGE_LEAD))
+    last = PAGE_LEAD + BEATS - 1
+    accepted = last + TAKE + 1 + late - HOLDS
+    s.add("AXIDELAY", 0)
+    s.add("AT", mark, accepted)
+    s.write(addr, data)
+    s.add("AXIDELAY", AXI_DELAY)
+    s.add("JOIN")
+    aimed(s, mark, accepted)
+    s.add("CYCLE", read, mark, last)
+    return read
+
+
+def race_cfg_llr(s):
+    """LLR_STEP0 and LLR_STEP1 change with a write that the register holds from the
+    cycle after a conversion start, then from one cycle later. Only the first read of
+    each pair is converted with the new table."""
+    s.begin(epoch=5, iter_max=[3, 10, 10])
+
+    # Step 0
+    old = list(s.tables[0])
+    new = [v // 2 for v in old]
+    for n, late in enumerate((0, 1)):
+        w, at_old, at_new = telling(s, 12.0, dict(table=old), dict(table=new))
+        read = conversion_race(s, f"a{n}", 1 + n, w, 0, REG["REG_LLR_STEP0"], pack(new, "LLR"), late)
+        r = at_new if late == 0 else at_old
+        s.decoded(read, r["iterations"], s.expect_decode(1 + n, r))
+        s.packets_seen()
+        s.write(REG["REG_LLR_STEP0"], pack(old, "LLR"))
+
+    # Step 1, after a step-0 decode that fails
+    s.set_iter_max([1, 10, 10])
+    old = list(s.tables[1])
+    new = [old[3], old[2], old[1], old[0]]
+    for n, late in enumerate((0, 1)):
+        tag = 3 + n
+        w, at_old, at_new = telling(s, BAD_SNR, dict(table=old), dict(table=new), step=1, limit=1)
+        s.timeline_reset()
+        s.send_read(f"b{n}.0", w, tag=tag, step=0, last_step=1)
+        s.decoded(f"b{n}.0", 1)
+        s.request(tag, 1)
+        read = conversion_race(s, f"b{n}", tag, w, 1, REG["REG_LLR_STEP1"], pack(new, "LLR"), late)
+        r = at_new if late == 0 else at_old
+        s.decoded(read, r["iterations"], s.expect_decode(tag, r, step=1))
+        s.response(tag)
+        s.packets_seen()
+        s.write(REG["REG_LLR_STEP1"], pack(old, "LLR"))
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+# Cycles after the end decision that queues a request over which its offsets register
+# is rewritten, one run per cycle. A request is presented at most 34 cycles after it is
+# queued, so the runs cover the cycle before its presentation, in which the block takes
+# the offsets, whatever the queue's own delay.
+OFS_SWEEP = range(-HOLDS - 1, 35)
+
+
+def race_cfg_ofs(s):
+    """OFS_STEP1 and OFS_STEP2_LO are rewritten once per run, from three cycles before
+    to 34 cycles after the end decision that queues a request of that step. The channel
+    model checks every request against the registers as they were in the cycle before
+    its first presentation, so the runs hit that cycle and the one before it whatever
+    the presentation delay."""
+    s.begin(epoch=6, iter_max=[1, 1, 10])
+    y = s.decode_end(1)
+    step1 = [pack(s.offsets[1], "OFS"), pack([-20, 4, 28], "OFS")]
+    step2 = [pack(s.offsets[2][:4], "OFS"), pack([-30, -2, 6, 9], "OFS")]
+    w = s.bad(1)
+    for k, lead in enumerate(OFS_SWEEP):
+        step = 1 + k % 2
+        addr, values = (REG["REG_OFS_STEP1"], step1) if step == 1 else (REG["REG_OFS_STEP2_LO"], step2)
+        tag = k % 32
+        name = f"o{k}"
+        if step == 2:
+            s.send_read(f"{name}.zero", w, tag=tag, step=0, last_step=2)
+            s.decoded(f"{name}.zero", 1)
+            s.request(tag, 1)
+            read = s.send_read(name, w, tag=tag, step=1, last_step=2)
+            s.response(tag)
+        else:
+            read = s.send_read(name, w, tag=tag, step=0, last_step=1)
+        s.decoded(read, 1)
+        accepted = y + lead
+        s.add("AXIDELAY", 0)
+        s.add("AT", read, accepted)
+        s.write(addr, values[(k // 2 + 1) % 2])
+        aimed(s, read, accepted)
+        s.add("AXIDELAY", AXI_DELAY)
+        s.request(tag, step)
+        s.write(REG["REG_ABORT"], field("ABORT_TAG", tag))
+        s.expect(tag, ABORTED, step=step)
+        s.packets_seen(limit=400)
+        s.response(tag)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def race_cfg_ctrl(s):
+    """CTRL.epoch changes with a write that the register holds from the cycle in which
+    the block takes the first beat of a step-0 page carrying the new epoch, then from
+    one cycle later. The first page creates its job, the second is dropped and counted.
+    A page sent later with the new epoch decodes."""
+    s.begin(epoch=4)
+    for n, late in enumerate((0, 1)):
+        tag = 1 + n
+        epoch = s.epoch + 1
+        name = f"e{n}"
+        w, r = s.good()
+        mark = s.label(f"{name}.mark")
+        s.add("MARK", mark)
+        read = s.send_read(f"{name}0", w, tag=tag, step=0, epoch=epoch, lead=delayed(PAGE_LEAD))
+        accepted = PAGE_LEAD + TAKE + late - HOLDS
+        s.add("AXIDELAY", 0)
+        s.add("AT", mark, accepted)
+        s.write(REG["REG_CTRL"], ctrl(epoch, enable=1))
+        s.add("AXIDELAY", AXI_DELAY)
+        s.add("JOIN")
+        aimed(s, mark, accepted)
+        s.add("CYCLE", f"{read}.first", mark, PAGE_LEAD)
+        s.epoch = epoch
+        if late == 0:
+            s.decoded(read, r["iterations"], s.expect_decode(tag, r))
+        else:
+            s.counters["page_drop"] += 1
+            s.add("WAIT", 100)
+            s.timeline_reset()
+            s.send_read(f"{name}1", w, tag=tag, step=0)
+            s.decoded(f"{name}1", r["iterations"], s.expect_decode(tag, r))
+        s.packets_seen()
+        s.check_counters()
+    s.add("NOREQ")
+    s.live_jobs(0)
+
+
+# The conversion has read the whole strobe-count memory in C + 143, and the input
+# stalls from the cycle after the read is complete up to then
+CONV_READ = schedule.CONV_CYCLES - 1
+
+
+def race_timer_freeze(s):
+    """The read timer of tag 7 counts while tag 2's step-1 read is loaded and converted.
+    The three pages, taken back to back from cycle f, freeze it in f to f + 71, f + 73
+    to f + 143 and f + 145 to f + 215, and the stall after the read until C + 143 with C
+    = f + 216 freezes 143 more cycles, so it expires 357 cycles after Y + READ_TIMEOUT
+    + 1. An error response in that cycle ends the job READ_ERROR, and one cycle later
+    the job has ended TIMEOUT."""
+    s.begin(epoch=9, iter_max=[1, 1, 10])
+    limit = 600
+    frozen = BEATS + 2 * (BEATS - 1) + CONV_READ
+    for n, late in enumerate((0, 1)):
+        waiting, loaded = 7 + n, 2 + n
+        s.timeline_reset()
+        s.write(REG["REG_READ_TIMEOUT"], limit)
+        first, second = s.bad(1), s.bad(1)
+        read = s.send_read(f"t{n}", first, tag=waiting, step=0, last_step=1)
+        s.send_read(f"l{n}.0", second, tag=loaded, step=0, last_step=1)
+        s.decoded(read, 1)
+        s.decoded(f"l{n}.0", 1)
+        s.request(waiting, 1)
+        s.request(loaded, 1)
+        step1 = s.send_read(f"l{n}.1", second, tag=loaded, step=1, last_step=1)
+        s.add("CYCLE", step1, f"l{n}.1.0.first", 3 * BEATS - 1)
+        s.response(loaded)
+        r = s.decode(second, 1)
+        s.decoded(step1, r["iterations"], s.expect_decode(loaded, r, step=1))
+        expiry = s.decode_end(1) + limit + 1 + frozen + late
+        s.add("AT", read, expiry)
+        s.response(waiting, error=1, name=f"t{n}.rsp")
+        s.add("CYCLE", "rsp", read, expiry)
+        if late == 0:
+            s.expect(waiting, READ_ERROR, step=1)
+        else:
+            s.expect(waiting, TIMEOUT, step=1)
+            s.counters["timeout"] += 1
+        s.packets_seen(limit=3000)
+        s.write(REG["REG_READ_TIMEOUT"], 0)
+        s.read(REG_CNT["timeout"], s.counters["timeout"])
+        s.read(REG_CNT["decode"], s.counters["decode"])
+        s.live_jobs(0)
+    s.add("NOREQ")
+
+
 SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs_timer, jobs_input,
                                      jobs_profile, jobs_reset, jobs_request_order,
                                      jobs_request_age, race_axil, race_profile,
@@ -2216,7 +2514,9 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      race_abort_start, race_abort_create, jobs_disable,
                                      jobs_disable_busy,
                                      race_abort_start_sweep, jobs_reset_read, jobs_unmapped,
-                                     jobs_epoch, jobs_irq)}
+                                     jobs_epoch, jobs_irq, race_cfg_itermax, race_cfg_gamma,
+                                     race_cfg_llr, race_cfg_ofs, race_cfg_ctrl,
+                                     race_timer_freeze)}
 
 
 def main():
