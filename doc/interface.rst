@@ -221,7 +221,9 @@ case                                                outcome
 decode with a zero syndrome                         SUCCESS with payload
 decode fails at the job's last allowed step          FAIL with payload
 step-0 page naming a profile that is not valid       BAD_PROFILE, page drained
-step-0 page for a tag that is live                   page dropped, interrupt
+step-0 page for a tag that is live                   page drained, counted in
+                                                     ``CNT_PROTO_ERR`` and not in
+                                                     ``CNT_PAGE_DROP``, interrupt
                                                      PROTO_ERR, live job unaffected
 page of other than 72 beats, a strobe out of        INPUT_ERROR, read abandoned,
 order, or a header change inside a page              page drained

@@ -324,7 +324,7 @@ def test_response_closes_on_the_request_epoch(one_job):
     # of epoch 5 closes the request
     model = epoch_model(one_job, epoch_trace(1800, [(2500, EPOCH + 1), (2600, EPOCH)], []))
     assert model.errors == []
-    assert model.counters["rsp_drop"].events == [((2500, 2500), False)]
+    assert model.counters["rsp_drop"].events == [(2500, 2500)]
     (req,) = model.requests
     assert model.closed[id(req)]["cycle"] == 2600
     assert model.jobs[0].responses == [(1, model.closed[id(req)])]

@@ -133,14 +133,14 @@ class Job:
 
 class Counter:
     """Events of one counter, each at the cycle in which it happens. An event the model
-    can only place in an interval, or that may not happen, widens the count it allows."""
+    can only place in an interval widens the count it allows."""
 
     def __init__(self):
         self.events = []
 
-    def add(self, when, maybe=False):
+    def add(self, when):
         first, last = (when, when) if isinstance(when, int) else when
-        self.events.append(((first, last), maybe))
+        self.events.append((first, last))
 
     def bounds(self, era, accepted):
         """Smallest and largest count of a read accepted in cycle accepted, for events
@@ -148,11 +148,11 @@ class Counter:
         the read returns the value at its acceptance, so it sees the events of its
         acceptance cycle and earlier."""
         lo = hi = 0
-        for (first, last), maybe in self.events:
+        for first, last in self.events:
             if last < era or first > accepted:
                 continue
             hi += 1
-            if not maybe and first >= era and last <= accepted:
+            if first >= era and last <= accepted:
                 lo += 1
         return lo, hi
 
@@ -421,7 +421,6 @@ class FlowModel:
                 continue
             if hdr["tag"] in live:
                 self.counters["proto_err"].add(page.dropped)
-                self.counters["page_drop"].add(page.dropped, maybe=True)
                 self.notes.append(f"step-0 page for live tag {hdr['tag']} at cycle {page.first}")
                 continue
             if page.job is None or page.job < 0 or page.job >= len(plan):
