@@ -249,14 +249,16 @@ INPUT_ERROR) keeps its outcome. A job that waits for a read ends at once. A job 
 read is loading or converting, or whose page waits for the core, ends once its data
 is discarded, which happens in the cycle after the mark is set. A channel page that
 such a job holds is free again in that cycle, so a read that waits for a page can
-start its conversion there. The input discards one read a cycle, the converting one
-first, and the queue of pages that wait for the core discards one page a cycle,
-oldest first and never in the cycle of an end decision. So when an abort of every job
-reaches a converting and a loading read, the loading one is discarded a cycle later,
-and when it reaches two pages that wait for the core, the second is discarded a cycle
-later. A page discard that falls on an end decision moves to the next cycle. A job
-whose decode starts in the cycle of the mark or earlier is in decode, and it stops at
-the next iteration end. The decode's end decision wins over an abort in the same
+start its conversion there. The input discards one read a cycle, the complete one
+first. A read is complete from the cycle after its last page is taken until its
+lists are ready in R, whether it waits for a channel page or converts. The queue of
+pages that wait for the core discards one page a cycle, oldest first and never in
+the cycle of an end decision. So when an abort of every job reaches a complete and a
+loading read, the loading one is discarded a cycle later, and when it reaches two
+pages that wait for the core, the second is discarded a cycle later. A page discard
+that falls on an end decision moves to the next cycle. A job whose decode starts in
+the cycle of the mark or earlier is in decode, and it stops at the next iteration
+end. The decode's end decision wins over an abort in the same
 cycle or later only if it finishes the job (success, or failure at the last allowed
 step). A failed decode that would request another read keeps the abort mark and ends
 ABORTED instead of queuing the request.
