@@ -29,18 +29,41 @@ module vy_synd_acc_harness
   logic     dec_end_valid;
   dec_end_t dec_end;
 
+  // Products and accumulators, connected as in vy_synd
+  logic                          s2_valid;
+  logic                          s2_last;
+  logic                          s2_dpar;
+  gf_t  [MaxRows-1:0][Lanes-1:0] s2_residue;
+  logic [MaxRows-1:0][    Z-1:0] s2_mask;
+
+  vy_synd_prod u_prod (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .squash_i    (kill),
+    .ret_valid_i (ret_valid_i),
+    .ret_i       (ret_i),
+    .ret_rows_i  (ret_rows_i),
+    .upd_valid_i (upd_valid_i),
+    .upd_edge_i  (upd_edge_i),
+    .upd_dec_i   (upd_dec_i),
+    .s2_valid_o  (s2_valid),
+    .s2_last_o   (s2_last),
+    .s2_dpar_o   (s2_dpar),
+    .s2_residue_o(s2_residue),
+    .s2_mask_o   (s2_mask)
+  );
+
   vy_synd_acc u_acc (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .squash_i   (kill),
-    .ret_valid_i(ret_valid_i),
-    .ret_i      (ret_i),
-    .ret_rows_i (ret_rows_i),
-    .upd_valid_i(upd_valid_i),
-    .upd_edge_i (upd_edge_i),
-    .upd_dec_i  (upd_dec_i),
-    .syn_valid_o(syn_valid),
-    .syn_zero_o (syn_zero)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .squash_i    (kill),
+    .s2_valid_i  (s2_valid),
+    .s2_last_i   (s2_last),
+    .s2_dpar_i   (s2_dpar),
+    .s2_residue_i(s2_residue),
+    .s2_mask_i   (s2_mask),
+    .syn_valid_o (syn_valid),
+    .syn_zero_o  (syn_zero)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -111,7 +134,7 @@ module vy_synd_acc_harness
       assume (!rst_ni);
     end
     if (rst_ni) begin
-      assume (!(u_acc.s1_last_q && (u_acc.s2_last_q || u_acc.s3_last_q)));
+      assume (!(u_prod.s1_last_q && (u_prod.s2_last_q || u_acc.s3_last_q)));
     end
     if (rst_ni && syn_valid) begin
       assume (u_ctrl.busy_q && !u_ctrl.hold_q);
