@@ -578,7 +578,10 @@ Known failures
 No case fails on the current RTL, and ``KNOWN_FAIL`` of ``dv/run_tests.py`` is empty.
 ``jobs_epoch`` failed until the Interface document said that a response closes its
 request only with the request's own epoch and the channel model of the script cases
-followed it.
+followed it. ``race_cfg_gamma`` failed on its first run, because the offsets of
+``GAMMA`` were read live during a decode, so a write in the decode-start cycle or
+during the decode changed its result. The offsets are now taken at the decode start
+in ``vy_sched_ctrl``, and the case passes.
 
 The earlier failures of ``race_abort_request``,
 ``race_profile_before`` and ``race_timer_late`` came from cycles that the cases had

@@ -300,43 +300,22 @@ specification, at both noise levels (see the known issues).
   `vy_cnp`) are killed only by an assertion. No port shows m17's difference, and the
   line of m19 feeds only the assertion that compares the early buffer controls of
   `vy_cnp` with the registered ones. The rows stay, because rows are never redrawn.
-- The job-flow model keeps the expiry of `READ_TIMEOUT` as an interval, because a
-  stall with an empty input register shows nothing at the ports and the Interface document
-  does not give the cycle in which a conversion has read the whole strobe-count
-  memory. The model takes the input as stalled from a read's last beat to the start of
-  its conversion, and as possibly stalled from there to the next accepted beat or to
-  the cycle in which that read's channel lists are ready, whichever comes first. This
-  weakens the check of the read timer's freeze there, and cannot fail falsely. The
-  model's other event times are exact cycles, and only counter reads are judged as
-  ranges, because the interface does not say when an event reaches a counter.
-- The Interface document does not say whether a dropped page, or the cycle in which the block
-  takes the first beat of a read's second or later page, counts as carrying a page of
-  another read for the read timers. The RTL freezes the timers only on pages it loads,
-  and on the first beat only for a read's first page. The job-flow model accepts
-  either, which leaves a read timer's expiry uncertain by up to a few thousand cycles
-  when many pages of ended jobs arrive.
+- Random job-flow traffic does not pin the read timers to the cycle. Moving the
+  conversion stall by one cycle changes no outcome in `flow_dunlin`, `flow_grosbeak` or
+  `flow_jackdaw`, so only `race_timer_freeze` checks the freeze of a timer by another
+  job's page loads and conversion at its exact expiry cycle.
+- The order in which an abort of every job discards a complete and a loading read, or
+  two pages that wait for the core, and the exact `STATUS` live-job and busy reads are
+  checked by the model's own tests and by the reads of a few flow cases. No case aims
+  at those cycles.
+- The interface gives the cycle in which a read request is first presented only as
+  at most 34 cycles after its queuing, so `race_cfg_ofs` writes the offsets once per
+  run at every cycle from 3 before to 34 after the queuing, which includes the
+  sampling cycle and the one before it.
 - The channel page of a job aborted during its conversion is free again in the cycle
   after the mark, as the Interface document says, but no port shows that cycle, because the
   next read can only complete after the conversion has read the strobe-count memory.
   Only the case of a page that waits for the core is checked (`race_abort_queued`).
-- The Interface document does not say in which cycle a `CTRL` write reaches the input. The
-  testbench's ready check therefore allows the old or the new `CTRL.enable` in the
-  cycle in which the write executes, and `jobs_disable` allows input ready to rise one
-  or two cycles after the enable is accepted. The RTL takes two, so a fault that made
-  it one would pass. The checker probes of `dv/mutants/probes.csv` show that it fails on ready high
-  while the block is disabled, ready one cycle late after an enable, the rule applied
-  a cycle late, and ready low during a stall with an empty input register.
-- `jobs_disable` leaves a beat in the input register while the block is disabled (in
-  mid-page, as the first beat of a read and as the last beat of a read), with one seed,
-  output ready held high and no input gaps. The latency of a read whose last beat
-  waited is not checked, because the latency timeline of the testbench assumes that
-  the block takes a beat one cycle after the port accepts it. A ready that stays high
-  one cycle into a stall with a full input register cannot be seen by the ready check,
-  only by the packets.
-- The Interface document does not say when a write to `GAMMA`, `ITER_MAX`, `OFS_STEP*` or
-  `LLR_STEP*` takes effect for a job that is already created or in decode. The cases
-  therefore change these registers only between jobs, or write them with their own
-  values while a decode runs (`jobs_disable_busy`).
 - `.ci/run` misses both of its time targets. On 8 cores it took 45.4 minutes of wall
   time and 271 minutes of CPU time, against about half an hour and about 150 minutes,
   so a 2-core machine would need more than two hours and miss CI's 120 minutes. The
