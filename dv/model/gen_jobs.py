@@ -2501,6 +2501,300 @@ def race_timer_freeze(s):
     s.add("NOREQ")
 
 
+
+# Reads aimed one cycle before an event, at it and one cycle after. A register takes an
+# event in the cycle after it happens, and a read sees the value at its AR handshake,
+# so only the first of the three reads misses the event.
+AROUND = (-1, 0, 1)
+
+# The next read's first beat is taken CONV_CYCLES cycles after a read completes on an
+# idle block, in C + 144
+NEXT_READ = TAKE + schedule.CONV_CYCLES
+
+
+def read_aimed(s, label, offset, addr, data, mask=0xFFFFFFFF):
+    """A register read whose AR handshake falls offset cycles after the label."""
+    s.add("AXIDELAY", 0)
+    s.add("AT", label, offset)
+    s.read(addr, data, mask)
+    s.add("CYCLE", "ar", label, offset)
+    s.add("AXIDELAY", AXI_DELAY)
+
+
+def read_at_first_beat(s, name, word, tag, offset, addr, data, mask=0xFFFFFFFF, epoch=None):
+    """A step-0 page sent in the background, and a read aimed offset cycles after the
+    block takes its first beat. Returns the page's label."""
+    mark = s.label(name)
+    s.add("MARK", mark)
+    page = s.send_read(f"{name}.page", word, tag=tag, step=0, epoch=epoch, lead=delayed(PAGE_LEAD))
+    read_aimed(s, mark, PAGE_LEAD + TAKE + offset, addr, data, mask)
+    s.add("JOIN")
+    s.add("CYCLE", f"{page}.first", mark, PAGE_LEAD)
+    return page
+
+
+def race_counter_read(s):
+    """Every counter, STATUS and the PROTO_ERR bit of IRQ_STATUS read one cycle before
+    its event, in the event cycle and one cycle after, so a register that takes the
+    event a cycle early or late fails. The drop of a page, the creation of a job and a
+    step-0 page with a live tag happen when the block takes the first beat, a dropped
+    response at its handshake, a decode start at s, a timer expiry at Y + READ_TIMEOUT
+    + 1. Busy reads 1 from the read accepted at s - 1 to the one accepted at Y - 1."""
+    s.begin(epoch=3, iter_max=[1, 10, 10])
+    t = s.timing
+    start = t.t_in + t.t_conv
+    live, busy = REG["STATUS_LIVE_MASK"], REG["STATUS_BUSY_MASK"]
+
+    # Pages of a stale epoch
+    stale = s.word(GOOD_SNR)
+    for n, offset in enumerate(AROUND):
+        seen = s.counters["page_drop"] + (offset >= 0)
+        read_at_first_beat(s, f"drop{n}", stale, 5, offset, REG_CNT["page_drop"], seen,
+                           epoch=(s.epoch + 1) % 16)
+        s.counters["page_drop"] += 1
+
+    # Responses for a tag with no request
+    for n, offset in enumerate(AROUND):
+        mark = s.label(f"orphan{n}")
+        s.add("MARK", mark)
+        s.add(*delayed(PAGE_LEAD), "RSP", s.label(f"orphan{n}.rsp"), 9, 0, s.epoch)
+        read_aimed(s, mark, PAGE_LEAD + offset, REG_CNT["rsp_drop"],
+                   s.counters["rsp_drop"] + (offset >= 0))
+        s.add("JOIN")
+        s.add("CYCLE", f"orphan{n}.rsp", mark, PAGE_LEAD)
+        s.counters["rsp_drop"] += 1
+
+    # Live jobs at creation, CNT_DECODE at the decode start, busy at the end decision
+    for n, offset in enumerate(AROUND):
+        tag = 1 + n
+        w, r = s.good(1)
+        seen = field("STATUS_LIVE", 1) if offset >= 0 else 0
+        read = read_at_first_beat(s, f"dec{n}", w, tag, offset, REG["REG_STATUS"], seen, live)
+        s.decoded(read, r["iterations"], s.expect_decode(tag, r))
+        read_aimed(s, read, start + offset, REG_CNT["decode"],
+                   s.counters["decode"] - (offset < 0))
+        read_aimed(s, read, s.decode_end(r["iterations"]) + offset, REG["REG_STATUS"],
+                   busy if offset < 0 else 0, busy)
+        s.packets_seen()
+
+    # Busy from the read accepted one cycle before the decode start
+    for n, offset in enumerate(AROUND):
+        tag = 4 + n
+        w, r = s.good(1)
+        read = s.send_read(f"busy{n}", w, tag=tag, step=0)
+        s.decoded(read, r["iterations"], s.expect_decode(tag, r))
+        read_aimed(s, read, start - 1 + offset, REG["REG_STATUS"], busy if offset >= 0 else 0,
+                   busy)
+        s.packets_seen()
+
+    # Step-0 pages for tag 7 while its job waits for a step-1 read
+    w = s.bad(1)
+    s.send_read("live0", w, tag=7, step=0, last_step=1)
+    s.decoded("live0", 1)
+    s.request(7, 1)
+    other = s.word(GOOD_SNR)
+    for n, offset in enumerate(AROUND):
+        read_at_first_beat(s, f"proto{n}", other, 7, offset, REG_CNT["proto_err"],
+                           s.counters["proto_err"] + (offset >= 0))
+        s.counters["proto_err"] += 1
+    proto = REG["IRQ_PROTO_ERR"]
+    for n, offset in enumerate(AROUND):
+        s.write(REG["REG_IRQ_STATUS"], proto)
+        s.read(REG["REG_IRQ_STATUS"], 0, proto)
+        read_at_first_beat(s, f"irq{n}", other, 7, offset, REG["REG_IRQ_STATUS"],
+                           proto if offset >= 0 else 0, proto)
+        s.counters["proto_err"] += 1
+    s.write(REG["REG_IRQ_STATUS"], proto)
+    s.write(REG["REG_ABORT"], field("ABORT_TAG", 7))
+    s.expect(7, ABORTED, step=1)
+    s.packets_seen(limit=400)
+    s.response(7)
+
+    # Read timer expiries
+    limit = 300
+    s.write(REG["REG_READ_TIMEOUT"], limit)
+    for n, offset in enumerate(AROUND):
+        tag = 10 + n
+        read = s.send_read(f"timer{n}", w, tag=tag, step=0, last_step=1)
+        s.decoded(read, 1)
+        s.request(tag, 1)
+        read_aimed(s, read, s.decode_end(1) + limit + EXPIRY + offset, REG_CNT["timeout"],
+                   s.counters["timeout"] + (offset >= 0))
+        s.expect(tag, TIMEOUT, step=1)
+        s.counters["timeout"] += 1
+        s.packets_seen(limit=400)
+        s.response(tag)
+    s.write(REG["REG_READ_TIMEOUT"], 0)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def expiries(reached):
+    """Expiry cycle of every tag whose timer reaches its limit in the given cycle. They
+    expire one per cycle, lowest tag first."""
+    left, cycle, result = dict(reached), min(reached.values()), {}
+    while left:
+        due = [tag for tag, at in left.items() if at <= cycle]
+        if due:
+            result[min(due)] = cycle
+            del left[min(due)]
+        cycle += 1
+    return result
+
+
+def race_counter_wait(s):
+    """The WAIT_LIMIT part of race_counter, checked to the cycle. Tag 2 waits for a
+    step-1 read queued at Y and reaches WAIT_LIMIT at Y + WAIT_LIMIT + 1. Tag 3 is
+    created from one cycle before Y to two cycles after it by a step-0 page that never
+    ends, and its count starts in the cycle after the creation. When both reach the
+    limit together, tag 2 expires first and tag 3 one cycle later. Each run aims one
+    CNT_TIMEOUT read at a cycle from the cycle before the first expiry to the second
+    expiry, and the status packets must leave in the order of the expiries. A reset
+    clears the unfinished page after every run."""
+    s.begin(epoch=13, iter_max=[1, 1, 10])
+    limit = 500
+    waiting, created = s.bad(1), s.word(GOOD_SNR)
+    reached = s.decode_end(1) + limit + EXPIRY
+    run = 0
+    for offset in (-1, 0, 1, 2):
+        expiry = expiries({2: reached, 3: reached + offset})
+        first, second = sorted(expiry, key=expiry.get)
+        for at in range(expiry[first] - 1, expiry[second] + 1):
+            name = f"w{run}"
+            run += 1
+            s.write(REG["REG_WAIT_LIMIT"], limit)
+            read = s.send_read(f"{name}.0", waiting, tag=2, step=0, last_step=1)
+            s.decoded(read, 1)
+            due = s.decode_end(1) + offset - TAKE
+            s.add("AT", read, due)
+            s.raw_page(f"{name}.1", created, header(3, 0, epoch=s.epoch), beats=40, last=False)
+            s.add("CYCLE", f"{name}.1.first", read, due)
+            s.request(2, 1)
+            seen = sum(cycle <= at for cycle in expiry.values())
+            read_aimed(s, read, at, REG_CNT["timeout"], s.counters["timeout"] + seen)
+            packet = {tag: s.expect(tag, TIMEOUT, step=1 if tag == 2 else 0) for tag in (2, 3)}
+            s.counters["timeout"] += 2
+            s.packets_seen(limit=limit + 400)
+            s.add("ORDER", packet[first], packet[second])
+            s.read(REG_CNT["timeout"], s.counters["timeout"])
+            s.response(2)
+            s.add("RESET", 4)
+            s.timeline_reset()
+            check_reset_values(s)
+            s.firmware(epoch=(s.epoch + 1) % 16)
+
+    w, r = s.good()
+    s.send_read("last", w, tag=3, step=0)
+    s.decoded("last", r["iterations"], s.expect_decode(3, r))
+    s.packets_seen()
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def abort_all_aimed(s, label, mark_at):
+    """ABORT of every job, with the mark set mark_at cycles after the label."""
+    accepted = mark_at - ABORT_MARK
+    s.add("AXIDELAY", 0)
+    s.add("AT", label, accepted)
+    s.write(REG["REG_ABORT"], REG["ABORT_ALL"])
+    aimed(s, label, accepted)
+    s.add("AXIDELAY", AXI_DELAY)
+
+
+def race_abort_discard(s):
+    """An abort of every job meets reads held by the input. In the first two runs tag 2
+    has a complete read that converts and tag 1 loads the next read, created C + 144
+    after the first read completes. The mark falls in the creation cycle or five
+    cycles later. The input discards the complete read in M + 1 and the loading one in
+    M + 2, which is an input stall, so input ready rises again in M + 3, and the status
+    packet of tag 2 leaves first although its tag is higher.
+
+    In the third run tag 1 decodes, tag 5 waits for the core and the read of tag 6 is
+    complete and waits for a channel page, with the first beat of tag 7 in the input
+    register. The mark falls nine cycles after Y_1, so the decode stops at Y_2. Tags 5
+    and 6 are discarded in M + 1, which ends the input stall there, so the beat is taken
+    in M + 2 and creates tag 7 after the mark. Tag 7 converts into the channel page of
+    tag 5 once its read completes, before Y_2, and decodes from Y_2 + 1."""
+    s.begin(epoch=7, iter_max=[4, 10, 10])
+    for name, after in (("a", 0), ("b", 5)):
+        s.timeline_reset()
+        first = s.send_read(f"{name}0", s.word(GOOD_SNR), tag=2, step=0)
+        s.send_read(f"{name}1", s.word(GOOD_SNR), tag=1, step=0, lead=("&",))
+        mark = NEXT_READ + after
+        abort_all_aimed(s, first, mark)
+        s.add("JOIN")
+        s.add("CYCLE", "tready", first, mark + 3)
+        s.dropped(first, first, mark + 1)
+        complete = s.expect(2, ABORTED, step=0)
+        loading = s.expect(1, ABORTED, step=0)
+        s.packets_seen(limit=400)
+        s.add("ORDER", complete, loading)
+        s.live_jobs(0)
+        s.check_counters()
+
+    s.timeline_reset()
+    busy = s.bad(4)
+    w, r = s.good()
+    first = s.send_read("c0", busy, tag=1, step=0)
+    s.send_read("c1", s.word(GOOD_SNR), tag=5, step=0)
+    s.send_read("c2", s.word(GOOD_SNR), tag=6, step=0)
+    s.send_read("c3", w, tag=7, step=0, lead=("&",))
+    mark = s.decode_end(1) + 9
+    abort_all_aimed(s, first, mark)
+    s.add("JOIN")
+    s.add("CYCLE", "tready", first, mark + 2)
+    s.add("CYCLE", "c3.first", "c2", 1, 2)
+    s.decoded(first, 2)
+    s.dropped("c1", first, mark + 1)
+    queued = s.expect(5, ABORTED, step=0)
+    complete = s.expect(6, ABORTED, step=0)
+    decoding = s.expect(1, ABORTED, step=0)
+    s.decoded("c3", r["iterations"], s.expect_decode(7, r))
+    s.packets_seen(limit=3000)
+    s.add("ORDER", queued, complete, decoding)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def race_abort_core(s):
+    """An abort of every job meets a decode and a converted page that waits for the
+    core. The mark falls two cycles before Y_1 of the decode, one cycle before it and
+    in it, so the decode stops at Y_1. The queue discards the waiting page in M + 1,
+    except when that is the end decision Y_1, and then in Y_1 + 1. The status packet of
+    the waiting job (tag 3) leaves first only in the first run, although its tag is the
+    lower one. Two pages never wait for the core together, because the decode holds the
+    other channel page up to its end decision, so the rule is met with one page."""
+    s.begin(epoch=9, iter_max=[4, 10, 10])
+    y = s.decode_end(1)
+    for name, offset in (("a", -2), ("b", -1), ("c", 0)):
+        s.timeline_reset()
+        first = s.send_read(f"{name}0", s.bad(4), tag=4, step=0)
+        s.send_read(f"{name}1", s.word(GOOD_SNR), tag=3, step=0)
+        mark = y + offset
+        abort_all_aimed(s, first, mark)
+        gone = mark + 1 if mark + 1 != y else mark + 2
+        s.decoded(first, 1)
+        s.dropped(f"{name}1", first, gone)
+        decoding = s.expect(4, ABORTED, step=0)
+        queued = s.expect(3, ABORTED, step=0)
+        s.packets_seen(limit=2000)
+        s.add("ORDER", *((queued, decoding) if gone < y else (decoding, queued)))
+        s.live_jobs(0)
+        s.check_counters()
+
+    w, r = s.good()
+    s.timeline_reset()
+    s.send_read("last", w, tag=3, step=0)
+    s.decoded("last", r["iterations"], s.expect_decode(3, r))
+    s.packets_seen()
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
 SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs_timer, jobs_input,
                                      jobs_profile, jobs_reset, jobs_request_order,
                                      jobs_request_age, race_axil, race_profile,
@@ -2516,7 +2810,8 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      race_abort_start_sweep, jobs_reset_read, jobs_unmapped,
                                      jobs_epoch, jobs_irq, race_cfg_itermax, race_cfg_gamma,
                                      race_cfg_llr, race_cfg_ofs, race_cfg_ctrl,
-                                     race_timer_freeze)}
+                                     race_timer_freeze, race_counter_read, race_counter_wait,
+                                     race_abort_discard, race_abort_core)}
 
 
 def main():
