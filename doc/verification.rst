@@ -344,6 +344,32 @@ case                        purpose
                             the next: the read returns the old value, and in the same
                             cycle its R follows the write's B by one cycle. With the write
                             one cycle ahead, the read returns the new value
+``race_counter_read``       reads of ``CNT_PAGE_DROP``, ``CNT_RSP_DROP``, ``CNT_DECODE``,
+                            ``CNT_PROTO_ERR``, ``CNT_TIMEOUT``, the PROTO_ERR bit of
+                            ``IRQ_STATUS`` and the live jobs of ``STATUS`` (at a job
+                            creation) accepted one cycle before their event, in its
+                            cycle and one cycle after: only the first misses the event.
+                            ``STATUS.busy`` is read from s - 2 to s and from Y - 1 to
+                            Y + 1, and reads 1 from s - 1 to Y - 1
+``race_counter_wait``       the ``WAIT_LIMIT`` sweep of ``race_counter`` with one
+                            ``CNT_TIMEOUT`` read per run, aimed at every cycle from the
+                            one before the first expiry to the second expiry, and the
+                            two status packets in the order of their expiries
+``race_abort_discard``      an abort of every job that meets a converting read and a
+                            loading one, with the mark in the creation cycle of the
+                            loading job or five cycles later: the complete read ends in
+                            M + 1 and the loading one in M + 2, an input stall. Then an
+                            abort that meets a decode, a page waiting for the core and a
+                            complete read waiting for a channel page: both end in M + 1,
+                            the beat waiting behind them is taken in M + 2, and its job
+                            converts into the freed page before the decode stops
+``race_abort_core``         an abort of every job that meets a decode and a page waiting
+                            for the core, with the mark two cycles before Y_1, one cycle
+                            before it and at Y_1: the decode stops at Y_1, ``STATUS.busy``
+                            shows no decode after it, and the page is discarded in M + 1,
+                            or in Y_1 + 1 when M + 1 is Y_1. Two pages cannot wait for
+                            the core together, because a decode holds the other channel
+                            page up to its end decision
 ==========================  ============================================================
 
 With six cases at a time on the shared 8-core machine, at a load of about 17, the
@@ -568,9 +594,14 @@ together when the older one is frozen for the whole gap. ``race_timer_together``
 end decision until after the second. Both timers then count from the cycle in which
 ``s_axis_tready_o`` rises again, which the testbench takes from the port. The input
 register is empty at that point, so the stall and the low ready end in the same cycle.
-The event table gives no start cycle for the ``WAIT_LIMIT`` interval of a step-0 job,
-so the ``WAIT_LIMIT`` part of ``race_counter`` moves the job creation over four cycles
-and checks the count only.
+The ``WAIT_LIMIT`` of a step-0 read counts from the cycle after job creation, so both
+expiries of the ``WAIT_LIMIT`` part of ``race_counter``, which moves the job creation
+over four cycles around the other job's end decision, are known to the cycle. With a
+limit L, tag 2 reaches it in Y + L + 1 and tag 3 in Y + L + 1 + d for a creation in
+Y + d. For d = 0 both reach it together and tag 3 expires one cycle after tag 2.
+``race_counter`` checks the count only, and ``race_counter_wait`` repeats the sweep
+with a ``CNT_TIMEOUT`` read aimed at each of those cycles and the one before, one read
+per run because a read takes three cycles, and checks the order of the status packets.
 
 Known failures
 --------------

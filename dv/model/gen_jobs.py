@@ -2762,11 +2762,13 @@ def race_abort_discard(s):
 def race_abort_core(s):
     """An abort of every job meets a decode and a converted page that waits for the
     core. The mark falls two cycles before Y_1 of the decode, one cycle before it and
-    in it, so the decode stops at Y_1. The queue discards the waiting page in M + 1,
-    except when that is the end decision Y_1, and then in Y_1 + 1. The status packet of
-    the waiting job (tag 3) leaves first only in the first run, although its tag is the
-    lower one. Two pages never wait for the core together, because the decode holds the
-    other channel page up to its end decision, so the rule is met with one page."""
+    in it, so the decode stops at Y_1. STATUS.busy is read at Y_1 - 1 in the first run
+    and at Y_1 in the others, where the discarded page must not start a decode. The
+    queue discards the waiting page in M + 1, except when that is the end decision
+    Y_1, and then in Y_1 + 1. The status packet of the waiting job (tag 3) leaves first
+    only in the first run, although its tag is the lower one. Two pages never wait for
+    the core together, because the decode holds the other channel page up to its end
+    decision, so the rule is met with one page."""
     s.begin(epoch=9, iter_max=[4, 10, 10])
     y = s.decode_end(1)
     for name, offset in (("a", -2), ("b", -1), ("c", 0)):
@@ -2774,7 +2776,18 @@ def race_abort_core(s):
         first = s.send_read(f"{name}0", s.bad(4), tag=4, step=0)
         s.send_read(f"{name}1", s.word(GOOD_SNR), tag=3, step=0)
         mark = y + offset
-        abort_all_aimed(s, first, mark)
+        accepted = mark - ABORT_MARK
+        seen = REG["STATUS_BUSY_MASK"] if offset < -1 else 0
+        read_at = y - 1 if seen else y
+        s.add("AXIDELAY", 0)
+        s.add("AT", first, accepted)
+        s.write(REG["REG_ABORT"], REG["ABORT_ALL"], lead=delayed(0))
+        s.read(REG["REG_STATUS"], seen, REG["STATUS_BUSY_MASK"],
+               lead=delayed(read_at - accepted))
+        s.add("JOIN")
+        aimed(s, first, accepted)
+        s.add("CYCLE", "ar", first, read_at)
+        s.add("AXIDELAY", AXI_DELAY)
         gone = mark + 1 if mark + 1 != y else mark + 2
         s.decoded(first, 1)
         s.dropped(f"{name}1", first, gone)

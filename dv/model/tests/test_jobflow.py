@@ -3,6 +3,7 @@
 import numpy as np
 import pytest
 
+from gen_jobs import expiries
 from vy_model import channel, ems, schedule
 from vy_model.encoder import Encoder, symbol_bits
 from vy_model.jobflow import NEVER, FlowModel, Job, Packet, payload_beats
@@ -191,6 +192,44 @@ def test_discards_take_turns(one_job):
     # Converting before loading on the input, oldest page first on the queue, and
     # never a page discard in an end decision
     assert model.order_discards() == {(1, 0): 501, (0, 1): 502, (3, 0): 501, (2, 0): 503}
+
+
+
+def test_abort_all_discards_of_the_race_cases(one_job):
+    config, decisions, profile = one_job
+    model = FlowModel(config, decisions, {"0": profile}, REG)
+
+    # race_abort_discard: a converting and a loading read, then a complete read waiting
+    # for a channel page beside a page waiting for the core, which the queue discards
+    # in the same cycle
+    model.end_decisions = set()
+    model.discard_requests = [dict(key="loading", mark=500, kind="loading", order=450, era=0),
+                              dict(key="complete", mark=500, kind="converting", order=300, era=0)]
+    assert model.order_discards() == {"complete": 501, "loading": 502}
+    model.discard_requests = [dict(key="complete", mark=500, kind="converting", order=450, era=0),
+                              dict(key="queued", mark=500, kind="queued", order=300, era=0)]
+    assert model.order_discards() == {"complete": 501, "queued": 501}
+
+    # race_abort_core: the decode stops at Y_1 = 500, and a page discard that falls there
+    # moves to the next cycle
+    model.end_decisions = {500}
+    for mark, gone in ((498, 499), (499, 501), (500, 501)):
+        model.discard_requests = [dict(key="queued", mark=mark, kind="queued", order=300, era=0)]
+        assert model.order_discards() == {"queued": gone}
+
+
+@pytest.mark.parametrize("offset", [-1, 0, 1, 2])
+def test_wait_sweep_expiries(one_job, offset):
+    # race_counter_wait: tag 2 reaches WAIT_LIMIT in 1000 and tag 3, created offset
+    # cycles after the end decision of tag 2, offset cycles later
+    config, decisions, profile = one_job
+    model = FlowModel(config, decisions, {"0": profile}, REG)
+    model.error_cycles = set()
+    model.candidates = [dict(era=0, reached=1000, tag=2, key=2, live_until=2000),
+                        dict(era=0, reached=1000 + offset, tag=3, key=3, live_until=2000)]
+    want = {2: 1000, 3: 999} if offset < 0 else {2: 1000, 3: 1000 + max(offset, 1)}
+    assert model.order_expiries() == want
+    assert expiries({2: 1000, 3: 1000 + offset}) == want
 
 
 def abort_write(cycle):
