@@ -251,12 +251,12 @@ is discarded, which happens in the cycle after the mark is set. A channel page t
 such a job holds is free again in that cycle, so a read that waits for a page can
 start its conversion there. The input discards one read a cycle, the complete one
 first. A read is complete from the cycle after its last page is taken until its
-lists are ready in R, whether it waits for a channel page or converts. The queue of
-pages that wait for the core discards one page a cycle, oldest first and never in
-the cycle of an end decision. So when an abort of every job reaches a complete and a
-loading read, the loading one is discarded a cycle later, and when it reaches two
-pages that wait for the core, the second is discarded a cycle later. A page discard
-that falls on an end decision moves to the next cycle. A job whose decode starts in
+lists are ready in R, whether it waits for a channel page or converts. So when an
+abort of every job reaches a complete and a loading read, the loading one is
+discarded a cycle later. A page that waits for the core is never discarded in the
+cycle of an end decision, so a discard that falls on one moves to the next cycle.
+Only one page can wait for the core, because a running decode holds the other
+channel page until the cycle after its end decision. A job whose decode starts in
 the cycle of the mark or earlier is in decode, and it stops at the next iteration
 end. The decode's end decision wins over an abort in the same
 cycle or later only if it finishes the job (success, or failure at the last allowed
