@@ -16,7 +16,7 @@ column      meaning
 ==========  ==================================================================
 id          ``m01``, ``m02``, ... in order of the draw (``t01``, ... in the
             tracker's table)
-file, line  the mutated line of the RTL when the table was drawn
+file, line  the mutated line of the RTL, updated when its code moves
 old, new    the line's text before and after the fault, without indentation
 operator    the fault operator, from the list below
 kind        ``control`` (FSMs, valid and ready, counters, sequencing, flags)
@@ -31,6 +31,11 @@ waiver      empty, or the written reason why the mutant cannot be caught
 The table is committed before any mutant is run. A row leaves it only if its
 mutant does not build or its line is gone from the RTL. Later draws only add rows,
 and at most two rows may carry a waiver.
+
+When a module is split, a row follows its line into the new file, and the fault
+stays the same. The old and new text change only where the split renamed a signal
+on the line, as in ``m11``, whose ``step_d`` of ``vy_rrc`` became the input
+``step_next_i`` of ``vy_rrc_queue``.
 
 The test of a row is chosen from the mutated line, not from the results. It is the
 cheapest test that reaches the line and checks it most directly. The ECN and
