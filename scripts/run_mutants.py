@@ -35,14 +35,24 @@ from run_tests import make_flags  # noqa: E402
 NEAR_LINES = 40
 
 # Peak memory of one top-level mutant build with two compile jobs: Verilator takes
-# 0.8 GB, and each compiler about 0.4 to 0.6 GB on a group of the generated files
+# 0.8 GB, and each compiler about 0.4 to 0.6 GB on one generated file
 BUILD_MEMORY = 1.5 * 2**30
 
+
+def cached_make_flags(level):
+    """make_flags without the precompiled header, whose file differs in every tree and
+    would make the compiler cache miss on every generated file."""
+    option, flags = make_flags(level)
+    return [option, f"{flags} VK_PCH_I_FAST= VK_PCH_I_SLOW="]
+
+
 # The C++ is compiled without optimization: a mutant binary runs only one short case,
-# so compile time matters far more than simulation speed. The generated files are
-# concatenated into eight groups whatever the number of compile jobs, which keeps one
-# compiler at about 0.6 GB.
-FAST_BUILD = ["-O1", "--output-groups", "8", *make_flags("-O0")]
+# so compile time matters far more than simulation speed. Loops are kept as loops
+# (--unroll-count 1), which cuts the generated code of tb_top from 84 to 16 MB and
+# Verilator's own time from about 90 s to 10 s. Every generated file is compiled on its
+# own (--output-groups 0, as Verilator groups them by the job count otherwise), so that a
+# mutant recompiles only the few files it changes and takes the rest from the cache.
+FAST_BUILD = ["-O1", "--unroll-count", "1", "--output-groups", "0", *cached_make_flags("-O0")]
 TOP_FLAGS = ["--binary", "--timing", "--assert", *FAST_BUILD, "--x-assign", "unique",
              "--x-initial", "unique", "--timescale", "1ns/1ps", "-Wno-fatal",
              "--top-module", "tb_top", "-o", "tb_top", "-F", "rtl/vy_nbldpc.f", "-F", "dv/tb/tb_top.f"]
@@ -245,8 +255,8 @@ class Builder:
         self.prefix = prefix
         self.timeout = timeout
 
-    def command(self, tree, bench):
-        make_jobs = ["-j", str(self.make_jobs)]
+    def command(self, tree, bench, jobs=0):
+        make_jobs = ["-j", str(jobs or self.make_jobs)]
         if bench == "top":
             return [*make_jobs, *TOP_FLAGS, "-Mdir", "obj_top"], tree / "obj_top" / "tb_top"
         top = UNIT_BENCHES[bench]
@@ -288,9 +298,9 @@ class Builder:
             return "fail", summary[:200], build_seconds, test_seconds
         return "error", (summary or f"exit {code}: {log_tail(output, 1)}")[:200], build_seconds, test_seconds
 
-    def build(self, tree, bench):
+    def build(self, tree, bench, jobs=0):
         """Returns (binary, status, detail, seconds) with status ok, no build or error."""
-        arguments, binary = self.command(tree, bench)
+        arguments, binary = self.command(tree, bench, jobs)
         with self.slots:
             start = time.monotonic()
             code, output = run([*self.prefix, "verilator", *arguments], tree, self.timeout,
@@ -560,7 +570,8 @@ def main():
     base = build_dir / "base"
     make_tree(source, base)
     pool = ThreadPoolExecutor(max(4, args.jobs + len(tests)))
-    base_builds = {bench: pool.submit(builder.build, base, bench)
+    # The top-level mutants wait for the unchanged tb_top, so it takes every core
+    base_builds = {bench: pool.submit(builder.build, base, bench, cores if bench == "top" else 0)
                    for bench in sorted(tests, key=lambda bench: bench != "top") if bench != "track"}
     vector_jobs = {("top", name): pool.submit(top_vectors, source, build_dir, name, args.gen_timeout)
                    for name in sorted(tests.get("top", ()))}
@@ -625,8 +636,8 @@ def main():
                 shutil.rmtree(tree, ignore_errors=True)
             result = {"pass": "survived", "fail": "killed"}.get(outcome, outcome)
             return result, detail, build_seconds, test_seconds
-        # Mutant builds do not wait for the unchanged one. Every generated file includes
-        # the model's root header, so the compiler cache cannot share their objects.
+        # The unchanged build fills the compiler cache first, so mutant builds wait for it
+        base_builds[bench].result()
         binary, status, detail, build_seconds = builder.build(tree, bench)
         took, problem = reference[(bench, name)].result()
         if binary is None and took is None:
