@@ -19,6 +19,9 @@ from run_tests import default_jobs, make_flags  # noqa: E402
 
 BENCHES = {"ecn": "tb_ecn", "cnp": "tb_cnp"}
 BUILD_TIMEOUT = 900
+# Nearly all of the suite's time is the two builds, and its tests run for seconds, so
+# the C++ is compiled without optimization
+BUILD_LEVEL = "-O0"
 GEN_TIMEOUT = 900
 
 
@@ -48,7 +51,7 @@ def build(bench, build_dir, jobs, coverage):
     log = build_dir / f"build_{bench}.log"
     cmd = ["verilator", "--binary", "--timing", "--assert", "-j", str(jobs),
            "--timescale", "1ns/1ps", "-Wno-fatal",
-           *(["--coverage-line", "--coverage-user"] if coverage else []), *make_flags("-O1"),
+           *(["--coverage-line", "--coverage-user"] if coverage else []), *make_flags(BUILD_LEVEL),
            "--top-module", bench, "--Mdir", str(obj), "-o", bench,
            f"+incdir+{REPO / 'rtl' / 'common'}",
            *map(str, rtl_sources()), str(HERE / f"{bench}.sv")]
