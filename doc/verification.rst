@@ -65,8 +65,8 @@ per job and runs up to four proofs at once, sharing the jobs among the tasks of 
 (``sby -j``), and ``make mutants`` counts 1.5 GiB per build. Every runner also compiles
 through ``ccache`` when it is installed, with the cache in ``CCACHE_DIR`` (the runner's
 build folder unless it is set). A rebuild then reuses every generated C++ file that a
-change left the same. A mutant changes the root header that every generated file
-includes, so a clean run gains little from the cache.
+change left the same. The mutant builds are laid out for the cache (see below), so a
+mutant recompiles only the few generated files that its change touches.
 
 Continuous integration
 ----------------------
@@ -108,7 +108,10 @@ in 56 s with GCC at ``-O0`` and in 20 s with clang at ``-O0``, 96 s at ``-O1`` a
 The check-node suite alone on its coverage builds with clang at ``-O1``
 (``dv/cnp_tb/run_cnp.py --coverage``) passed its 18 tests in 103 s of wall time and
 456 s of CPU time on 8 cores at a load of about 5, nearly all of it in the builds of
-``tb_ecn`` and ``tb_cnp``.
+``tb_ecn`` and ``tb_cnp``. Its tests run for seconds, so its builds now compile at
+``-O0``. Run minutes apart with ``--jobs 2`` at a load of 20 to 30, the suite took
+263 s of CPU time at ``-O0`` and 400 s at ``-O1``, and both runs passed the 18 tests
+with the same counts at all 4,529 coverage points.
 
 On the same machine at a load of 20 to 40, ``make formal`` took 563 s of wall time
 and 1,212 s of CPU time (1,188 s user and 24 s system) for its 7 proofs. The proof of
@@ -117,13 +120,53 @@ the limit is now 1,200 s.
 
 For ``make mutants`` we ran row m01 alone once with each compiler, side by side
 (``MUTANT_FLAGS="--only m01 --build-jobs 2"``, which builds ``tb_top`` twice and runs
-``smoke``). It took 728 s of CPU time with GCC and 517 s with clang, both at ``-O0``,
-and Verilator took about 90 s of each build. The rows m01, m07 and m18, one for each
-testbench with the unchanged builds of ``tb_top``, ``tb_cnp`` and ``tb_commit``, took
-1,012 s of CPU time with clang at a load of 30 to 40, and the compiler cache served 15
-of their 140 compiler calls (the Verilator runtime files). About 230 s of CPU time
-for each of the 29 builds of ``tb_top`` makes ``make mutants`` the largest part of a
-CI run.
+``smoke``). It took 728 s of CPU time with GCC and 517 s with clang, both at ``-O0``.
+A mutant build of ``tb_top`` then took about 236 s of CPU time, 90 s of it in
+Verilator, and the 29 builds of ``tb_top`` made ``make mutants`` the largest part of a
+CI run. The compiler cache could not help, because the generated files were compiled
+in eight groups through a precompiled header and a mutant changed every group.
+
+The mutant builds now keep loops as loops (``--unroll-count 1``), which shrinks the
+generated C++ of ``tb_top`` from 84 MB to 16 MB and Verilator's own time to about
+10 s. They compile every generated file on its own (``--output-groups 0``) and without
+the precompiled header, whose file differs from tree to tree, and each mutant build
+waits until the unchanged build of its testbench has filled the cache. The table gives
+the CPU time of one build of ``tb_top`` with clang at ``-O0``, measured with
+``/usr/bin/time -v`` on the shared machine.
+
+=======================================================  ===========
+build of ``tb_top``                                      CPU time
+=======================================================  ===========
+eight groups, loops unrolled (the old mutant build)      236 s
+eight groups, ``--unroll-count 4``                       146 s
+``--unroll-count 1``, grouped by Verilator               104 s
+``--unroll-count 1``, one file per call, empty cache     245 s
+the same for m25, after the unchanged build              34 s
+hierarchical, lanes and ``vy_sel6of16`` as blocks        444 s
+hierarchical, with ``--unroll-count 4``                  178 s
+=======================================================  ===========
+
+The m25 build took 35 of its 39 compiler calls from the cache, because only two of the
+37 generated files changed. A mutant that adds a register, such as the probe p02,
+changes the root header and misses on most files. The cases ``smoke``, ``jobs_read``,
+``jobs_disable``, ``jobs_timer``, ``multistep`` and ``latency`` printed the same
+``PASS`` lines (packets, latency, throughput and cycles) on the build with loops kept
+as on the unrolled one, in the same CPU time within 4 %. At ``-O1`` the same build
+compiles its design files in 88 s instead of 58 s and runs ``smoke`` in 8 s instead
+of 34 s, but a killed mutant stops at its first failed check, so ``-O0`` stays.
+
+The rows m02, m25 and p02 of ``tb_top``, m07 of ``tb_cnp`` and m18 of ``tb_commit``
+(``MUTANT_FLAGS="--only m02 m25 p02 m07 m18"``), with the unchanged builds of the three
+testbenches and their base tests, took 909 s of CPU time (850.6 s user, 58.6 s system)
+and 13.9 minutes of wall time at a load of 25 to 30, and all five were killed. The
+unchanged ``tb_top`` built in 472 s of wall time with two compile jobs in that run, so
+the runner now gives it every core.
+
+Hierarchical blocks did not pay. The lanes and ``vy_sel6of16`` make up only about
+4 MB of the 84 MB, and most of the rest comes from ``vy_rrc`` and ``vy_rrc_fifo``,
+which cannot be blocks because the testbench and ``vy_rrc`` reach into them
+(``u_rrc.expired``, ``u_req_fifo.position``). A hierarchical build also runs Verilator
+once for every block and parameter set, and compiles each block's files apart.
 
 The whole ``.ci/run``, from a clean clone with an empty home folder on the 8-core
 machine with no other work, with ``ccache`` and clang 19 already installed and the
@@ -132,6 +175,19 @@ compiler cache empty, passed in 45.4 minutes of wall time and 271 minutes of CPU
 longest proof (``vy_rrc``) 486 s, and ``make mutants`` 1,348 s for the 60 drawn
 mutants of both blocks and the 7 probes, at a peak of 5.6 GiB. Both of its time
 targets are missed (see the known issues of the README).
+
+With the cached mutant builds, ``.ci/run`` was run again from a clean clone of the
+tree with an empty home folder and an empty compiler cache (``env -i PATH=$PATH
+HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME TERM=dumb TMPDIR=/tmp /usr/bin/time -v
+.ci/run``). The machine was shared with two layouts, a synthesis and other test runs,
+at a load of 20 to 40 and at times with 1.5 GB of free memory, so a first attempt was
+stopped after 7 minutes to give the memory back. The second attempt failed after
+39.1 minutes of wall time and 65.0 minutes of CPU time (3,810 s user, 91 s system).
+The model suite passed 201 tests in 904 s, the track suite 23 in 441 s, and the
+top-level suite 81 in 2,140 s after a build of about 20 minutes. The check-node suite
+failed all 18 tests because its two builds, then at ``-O1``, ran past their 900 s
+time-out, so ``make`` stopped before coverage, formal and mutants. There is no whole
+figure yet for the cached mutant builds or for the ``-O0`` check-node builds.
 
 Test plan
 ---------
