@@ -156,27 +156,15 @@ and compile it at ``-O0``, because each binary runs one short case. A test is st
 at its first failed check, since that check decides the row and a broken design often
 leaves the testbench waiting out its long bounds.
 
-We measured the top-level build of the unchanged tree, and then of mutant m06, step
-by step with ``/usr/bin/time -v`` on the shared machine. CPU times there vary by
-about a third with the load.
-
-================================================  ==========  =================
-step                                              CPU time    peak memory of
-                                                              one process
-================================================  ==========  =================
-Verilator, on one thread                          55 to 80 s  0.8 GB
-C++ in eight groups, empty cache                  171 s       0.56 GB
-C++ with one compiler call per file, empty cache  185 s       0.38 GB
-C++ after the unchanged build filled the cache    227 s       0.39 GB
-================================================  ==========  =================
-
-The compiler cache does not help a mutant. Every generated file includes the
-precompiled header, which includes the root header of the model, and a change of one
-line changes that header (and 38 of the 106 generated files for m06). Only the three
-Verilator runtime files were reused. The runner still compiles through ``ccache`` when it is
-installed, with the cache in the build folder, because a second run of the same table
-reuses everything. Mutant builds do not wait for the unchanged build for the same
-reason.
+Mutant builds keep loops as loops (``--unroll-count 1``) and compile every
+generated file in a compiler call of its own, without the precompiled header, whose
+file differs from tree to tree. The unchanged build runs first on every core and
+fills the compiler cache, and each top-level mutant build then recompiles only the
+few generated files its line changes. One top-level mutant build (m25) took 34 s of
+CPU after the unchanged build, against 236 s for a whole build in eight groups with
+loops unrolled, with 35 of its 39 compiler calls served from the cache. A probe that
+adds a register changes the root header of the model and still misses the cache on
+most files. The Verification document gives the measurements.
 
 Several mutants are in flight at once (``--jobs``, the number of cores by default),
 and the builds among them are limited to ``--build-jobs``. Verilator runs on one
