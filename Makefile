@@ -170,9 +170,10 @@ gate-reset-cnp gate-reset-vnp: gate-reset-%: gate-netlist
 
 # Place and route, unit by unit from the same configuration and SDC. The check and
 # variable-node units are laid out by their lanes and vy_ingest by its lane selector.
-# vy_mem, vy_sched and vy_synd are past the size a layout takes here and have no lane,
-# so they are not in the list. A layout can take 12 GB, so run one at a time.
-PNR_UNITS ?= vy_vnp_lane vy_cnp_lane vy_sel6of16 vy_rrc vy_regs
+# vy_mem is laid out by its memory bank and its read rotator (the wider of its two),
+# and vy_sched whole. vy_synd is past the size a layout takes here and has no lane,
+# so it is not in the list. A layout can take 12 GB, so run one at a time.
+PNR_UNITS ?= vy_vnp_lane vy_cnp_lane vy_sel6of16 vy_rrc vy_regs vy_mem_bank vy_rotate vy_sched
 PNR_FLOW   = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$*
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))

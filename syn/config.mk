@@ -45,3 +45,20 @@ export PLACE_DENSITY    = 0.6
 ifeq ($(DESIGN_NAME),vy_sel6of16)
 export VERILOG_TOP_PARAMS = W 6
 endif
+
+# Units of vy_mem and vy_sched laid out on their own
+
+# A memory bank is almost all macro area, so its core leaves room for the channels
+# between its eleven macros and their halos
+ifeq ($(DESIGN_NAME),vy_mem_bank)
+export CORE_UTILIZATION = 35
+endif
+
+# The read rotator (lane words of the posterior and channel list) has more ports
+# than a die at 50 % utilization can hold, so its die is sized for the pins
+ifeq ($(DESIGN_NAME),vy_rotate)
+export VERILOG_TOP_PARAMS = Width 166 Reverse 0
+export CORE_UTILIZATION =
+export DIE_AREA  = 0 0 160 160
+export CORE_AREA = 5 5 155 155
+endif
