@@ -6,55 +6,55 @@
 module vy_rrc
   import vy_pkg::*;
 #(
-    parameter int unsigned Tags = NumTags
+  parameter int unsigned Tags = NumTags
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input cfg_t cfg_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input cfg_t cfg_i,
 
-    input  ingest_ev_t                       ingest_ev_i,
-    input  logic                             conv_release_i,
-    input  logic       [TagW-1:0]            conv_release_tag_i,
-    input  logic                             in_stall_i,
-    input  logic                             in_busy_i,
-    input  logic       [TagW-1:0]            in_tag_i,
-    output logic                             timeout_o,
-    output logic       [TagW-1:0]            timeout_tag_o,
-    output logic       [Tags-1:0]            job_live_o,
-    output logic       [Tags-1:0]            job_expect_o,
-    output logic       [Tags-1:0][StepW-1:0] job_step_o,
-    output logic       [Tags-1:0]            job_abort_o,
+  input  ingest_ev_t                       ingest_ev_i,
+  input  logic                             conv_release_i,
+  input  logic       [TagW-1:0]            conv_release_tag_i,
+  input  logic                             in_stall_i,
+  input  logic                             in_busy_i,
+  input  logic       [TagW-1:0]            in_tag_i,
+  output logic                             timeout_o,
+  output logic       [TagW-1:0]            timeout_tag_o,
+  output logic       [Tags-1:0]            job_live_o,
+  output logic       [Tags-1:0]            job_expect_o,
+  output logic       [Tags-1:0][StepW-1:0] job_step_o,
+  output logic       [Tags-1:0]            job_abort_o,
 
-    input  logic                dec_start_i,
-    input  logic     [TagW-1:0] dec_start_tag_i,
-    input  logic                dec_end_valid_i,
-    input  dec_end_t            dec_end_i,
-    input  logic                wait_release_i,
-    input  logic     [TagW-1:0] wait_release_tag_i,
-    output logic     [Tags-1:0] abort_mark_o,
-    output logic     [Tags-1:0] abort_now_o,
+  input  logic                dec_start_i,
+  input  logic     [TagW-1:0] dec_start_tag_i,
+  input  logic                dec_end_valid_i,
+  input  dec_end_t            dec_end_i,
+  input  logic                wait_release_i,
+  input  logic     [TagW-1:0] wait_release_tag_i,
+  output logic     [Tags-1:0] abort_mark_o,
+  output logic     [Tags-1:0] abort_now_o,
 
-    input logic            abort_valid_i,
-    input logic            abort_all_i,
-    input logic [TagW-1:0] abort_tag_i,
+  input logic            abort_valid_i,
+  input logic            abort_all_i,
+  input logic [TagW-1:0] abort_tag_i,
 
-    output logic                 job_release_o,
-    output logic [    ProfW-1:0] job_release_prof_o,
-    output logic [NumEvents-1:0] event_o,
-    output logic [       TagW:0] live_jobs_o,
+  output logic                 job_release_o,
+  output logic [    ProfW-1:0] job_release_prof_o,
+  output logic [NumEvents-1:0] event_o,
+  output logic [       TagW:0] live_jobs_o,
 
-    output logic    rd_req_valid_o,
-    input  logic    rd_req_ready_i,
-    output rd_req_t rd_req_o,
-    input  logic    rd_rsp_valid_i,
-    output logic    rd_rsp_ready_o,
-    input  rd_rsp_t rd_rsp_i,
+  output logic    rd_req_valid_o,
+  input  logic    rd_req_ready_i,
+  output rd_req_t rd_req_o,
+  input  logic    rd_rsp_valid_i,
+  output logic    rd_rsp_ready_o,
+  input  rd_rsp_t rd_rsp_i,
 
-    output logic                    so_valid_o,
-    input  logic                    so_ready_i,
-    output status_only_t            so_o,
-    input  logic                    pkt_done_i,
-    input  logic         [TagW-1:0] pkt_done_tag_i
+  output logic                    so_valid_o,
+  input  logic                    so_ready_i,
+  output status_only_t            so_o,
+  input  logic                    pkt_done_i,
+  input  logic         [TagW-1:0] pkt_done_tag_i
 );
 
   `include "vy_assert.svh"
@@ -118,40 +118,46 @@ module vy_rrc
   assign rsp_err = rsp_close && rd_rsp_i.error;
 
   // Timers
-  logic [Tags-1:0] restart;
-  logic [Tags-1:0] reading;
-  logic [Tags-1:0] retry;
-  logic [Tags-1:0] expired;
+  logic [Tags-1:0]             restart;
+  logic [Tags-1:0]             reading;
+  logic [Tags-1:0][TimerW-1:0] read_timer;
+  logic [Tags-1:0][TimerW-1:0] wait_timer;
 
   always_comb begin
     for (int unsigned t = 0; t < Tags; t++) begin
       reading[t] = (state_q[t] == JobWait) || (state_q[t] == JobLoad);
-      retry[t]   = (step_q[t] != '0);
     end
   end
 
   vy_rrc_timer #(
-      .Tags  (Tags),
-      .TimerW(TimerW)
+    .Tags  (Tags),
+    .TimerW(TimerW)
   ) u_timer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .wait_limit_i  (cfg_i.wait_limit),
-      .read_timeout_i(cfg_i.read_timeout),
-      .restart_i     (restart),
-      .reading_i     (reading),
-      .retry_i       (retry),
-      .in_stall_i    (in_stall_i),
-      .in_busy_i     (in_busy_i),
-      .in_tag_i      (in_tag_i),
-      .expired_o     (expired)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .restart_i   (restart),
+    .reading_i   (reading),
+    .in_stall_i  (in_stall_i),
+    .in_busy_i   (in_busy_i),
+    .in_tag_i    (in_tag_i),
+    .read_timer_o(read_timer),
+    .wait_timer_o(wait_timer)
   );
 
-  // Timer expiry, one job per cycle and none while an error response needs the abandon port
+  // Timer expiry, one job per cycle and none while an error response needs the abandon port.
+  // The limits are compared here rather than in vy_rrc_timer, so that synthesis can merge
+  // the compare into the choice of the job, which is on the path from cfg_i to the outputs.
+  logic [Tags-1:0] expired;
   logic            expire_valid;
   logic [TagW-1:0] expire_tag;
 
   always_comb begin
+    for (int unsigned t = 0; t < Tags; t++) begin
+      expired[t] = reading[t] &&
+          (((cfg_i.wait_limit != '0) && (wait_timer[t] >= cfg_i.wait_limit)) ||
+           ((step_q[t] != '0) && (cfg_i.read_timeout != '0) &&
+            (read_timer[t] >= cfg_i.read_timeout)));
+    end
     expire_valid = 1'b0;
     expire_tag   = '0;
     for (int unsigned t = 0; t < Tags; t++) begin
@@ -171,28 +177,28 @@ module vy_rrc
   logic [TagW-1:0] req_tag;
 
   vy_rrc_queue #(
-      .Tags(Tags)
+    .Tags(Tags)
   ) u_queue (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .epoch_i       (cfg_i.epoch),
-      .ofs_step1_i   (cfg_i.ofs_step1),
-      .ofs_step2_i   (cfg_i.ofs_step2),
-      .job_end_i     (job_end),
-      .req_pend_i    (req_pend_d),
-      .req_out_i     (out_d),
-      .step_next_i   (step_d),
-      .step_i        (step_q),
-      .outcome_i     (outcome_q),
-      .profile_i     (prof_q),
-      .req_load_o    (req_load),
-      .req_tag_o     (req_tag),
-      .rd_req_valid_o(rd_req_valid_o),
-      .rd_req_ready_i(rd_req_ready_i),
-      .rd_req_o      (rd_req_o),
-      .so_valid_o    (so_valid_o),
-      .so_ready_i    (so_ready_i),
-      .so_o          (so_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .epoch_i       (cfg_i.epoch),
+    .ofs_step1_i   (cfg_i.ofs_step1),
+    .ofs_step2_i   (cfg_i.ofs_step2),
+    .job_end_i     (job_end),
+    .req_pend_i    (req_pend_d),
+    .req_out_i     (out_d),
+    .step_next_i   (step_d),
+    .step_i        (step_q),
+    .outcome_i     (outcome_q),
+    .profile_i     (prof_q),
+    .req_load_o    (req_load),
+    .req_tag_o     (req_tag),
+    .rd_req_valid_o(rd_req_valid_o),
+    .rd_req_ready_i(rd_req_ready_i),
+    .rd_req_o      (rd_req_o),
+    .so_valid_o    (so_valid_o),
+    .so_ready_i    (so_ready_i),
+    .so_o          (so_o)
   );
 
   // Job events in order: creation, input side, holders, abort, end decision,

@@ -1,28 +1,25 @@
 // Read and wait timers of every job. Both count while the job waits for or loads its
 // read, the read timer only while the input is free for that job, and both restart
-// with each new read. A job expires when its wait timer reaches the wait limit, or
-// past step 0 when its read timer reaches the read timeout.
+// with each new read and stop at their maximum. The limits are checked in vy_rrc,
+// next to the choice of the one job that expires in a cycle.
 module vy_rrc_timer
   import vy_pkg::*;
 #(
-    parameter int unsigned Tags   = NumTags,
-    parameter int unsigned TimerW = 32
+  parameter int unsigned Tags   = NumTags,
+  parameter int unsigned TimerW = 32
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    input logic [TimerW-1:0] wait_limit_i,
-    input logic [TimerW-1:0] read_timeout_i,
+  input logic [Tags-1:0] restart_i,
+  input logic [Tags-1:0] reading_i,
 
-    input logic [Tags-1:0] restart_i,
-    input logic [Tags-1:0] reading_i,
-    input logic [Tags-1:0] retry_i,
+  input logic            in_stall_i,
+  input logic            in_busy_i,
+  input logic [TagW-1:0] in_tag_i,
 
-    input logic            in_stall_i,
-    input logic            in_busy_i,
-    input logic [TagW-1:0] in_tag_i,
-
-    output logic [Tags-1:0] expired_o
+  output logic [Tags-1:0][TimerW-1:0] read_timer_o,
+  output logic [Tags-1:0][TimerW-1:0] wait_timer_o
 );
 
   `include "vy_assert.svh"
@@ -31,15 +28,6 @@ module vy_rrc_timer
   logic [Tags-1:0][TimerW-1:0] read_timer_d;
   logic [Tags-1:0][TimerW-1:0] wait_timer_q;
   logic [Tags-1:0][TimerW-1:0] wait_timer_d;
-
-  // Expiry
-  always_comb begin
-    for (int unsigned t = 0; t < Tags; t++) begin
-      expired_o[t] = reading_i[t] &&
-          (((wait_limit_i != '0) && (wait_timer_q[t] >= wait_limit_i)) ||
-           (retry_i[t] && (read_timeout_i != '0) && (read_timer_q[t] >= read_timeout_i)));
-    end
-  end
 
   // Read timer frozen while the input stalls or carries another read
   always_comb begin
@@ -65,6 +53,9 @@ module vy_rrc_timer
     read_timer_q <= read_timer_d;
     wait_timer_q <= wait_timer_d;
   end
+
+  assign read_timer_o = read_timer_q;
+  assign wait_timer_o = wait_timer_q;
 
 `ifndef SYNTHESIS
   // The read timer stops more often than the wait timer and restarts with it
