@@ -219,11 +219,10 @@ decision in ``vy_rrc``.
 
 ``vy_rrc`` is three modules. ``vy_rrc`` itself holds the job contexts and applies
 the events of a cycle to each job in a fixed order. ``vy_rrc_timer`` holds the read
-and wait timers of every job and flags the jobs that have expired, and ``vy_rrc``
-ends at most one of them per cycle, the lowest tag first. ``vy_rrc_queue`` holds the
-request and status-only queues and the two output registers. It takes the jobs that
-end, the requests that are pending and outstanding after the events of the cycle,
-and the context fields that go into a request or a status-only completion.
+and wait timers of every job. ``vy_rrc_queue`` holds the request and status-only
+queues and the two output registers. It takes the jobs that end, the requests that
+are pending and outstanding after the events of the cycle, and the context fields
+that go into a request or a status-only completion.
 
 Both timers restart when a job is created and when its decode ends with a retry.
 They count while the job waits for its read or loads it, and both stop at their
@@ -231,13 +230,28 @@ maximum. The read timer stops in the cycles in which the input stalls or carries
 read of another job, so it measures only the time the job's own read could have
 moved. A job expires when its wait timer reaches ``WAIT_LIMIT``, or after step 0
 when its read timer reaches ``READ_TIMEOUT``. A limit of zero turns its check off.
+``vy_rrc`` compares the timers with the limits and ends at most one expired job per
+cycle, the lowest tag first. The compare stays in ``vy_rrc`` because it feeds the
+choice of that job and the job events of the same cycle, and synthesis restructures
+that path only within one module. With the compare in ``vy_rrc_timer``, the path
+from ``cfg_i`` to ``job_release_prof_o`` had about 200 ps less slack.
 
 Read requests and status-only completions leave ``vy_rrc_queue`` through two FIFOs of
 tags (``vy_rrc_fifo``), each as deep as there are tags. A FIFO takes any set of tags in
-one cycle and writes them at the tail lowest tag first, at slot ``tail + rank``,
-where the rank of a tag is the number of lower tags pushed with it. The head is read
-through the head pointer, so nothing on the issue path searches the tags. Each tag
+one cycle and queues them behind the tags it holds, lowest tag first. Each tag is held
+at most once, so the FIFO has no slots. Instead every held tag keeps its distance from
+the head (``position_q``). A pop lowers every distance by one, and a pushed tag starts
+at the fill left after the pop plus its rank, where the rank of a tag is the number
+of lower tags pushed with it. The head is the held tag at distance zero. Each tag
 keeps a held bit, which the assertions use to check that no tag is pushed twice.
+
+For example, with tags 7 and 4 held at distances 0 and 1, a cycle that pops and
+pushes tags 2 and 9 leaves 4 at distance 0, 2 at 1 and 9 at 2.
+
+We keep distances rather than slots because writing the pushed tags into slots at
+``tail + rank`` needs every slot to compare the rank of every tag, 1,024 compares per
+FIFO. That match took about 7,500 cells per FIFO in synthesis, against about 2,000
+for the distances.
 
 Both FIFOs are fed from a register of the tags queued in the previous cycle, which
 keeps the rank logic off the job event logic. A request is queued when it can be

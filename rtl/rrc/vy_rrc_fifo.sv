@@ -1,6 +1,7 @@
 // FIFO of job tags in the order they were queued. Any set of tags can be pushed in
-// one cycle, and they are written lowest tag first. Each tag is held at most once,
-// so the FIFO is exactly as deep as there are tags.
+// one cycle, and they are queued lowest tag first. Each tag is held at most once, so
+// every held tag keeps its own distance from the head instead of sitting in a slot,
+// and the head is the held tag at distance zero.
 module vy_rrc_fifo
   import vy_pkg::*;
 #(
@@ -21,11 +22,8 @@ module vy_rrc_fifo
 
   `include "vy_assert.svh"
 
-  logic [ Tags-1:0][ TagW-1:0] slot_q;
-  logic [ PtrW-1:0]            head_q;
-  logic [ PtrW-1:0]            head_d;
-  logic [ PtrW-1:0]            tail_q;
-  logic [ PtrW-1:0]            tail_d;
+  logic [ Tags-1:0][ PtrW-1:0] position_q;
+  logic [ Tags-1:0][ PtrW-1:0] position_d;
   logic [FillW-1:0]            fill_q;
   logic [FillW-1:0]            fill_d;
   logic [ Tags-1:0]            held_q;
@@ -42,60 +40,54 @@ module vy_rrc_fifo
     pushes = FillW'($countones(push_i));
   end
 
-  // Slot writes, each slot takes the pushed tag whose rank is its distance from the tail
-  logic [Tags-1:0]           write;
-  logic [Tags-1:0][TagW-1:0] write_tag;
+  // Head
+  logic [Tags-1:0] at_head;
 
   always_comb begin
-    for (int unsigned s = 0; s < Tags; s++) begin
-      logic [PtrW-1:0] offset;
-      offset       = PtrW'(s) - tail_q;
-      write[s]     = 1'b0;
-      write_tag[s] = '0;
-      for (int unsigned t = 0; t < Tags; t++) begin
-        if (push_i[t] && (rank[t] == FillW'(offset))) begin
-          write[s]     = 1'b1;
-          write_tag[s] = TagW'(t);
-        end
+    head_o = '0;
+    for (int unsigned t = 0; t < Tags; t++) begin
+      at_head[t] = held_q[t] && (position_q[t] == '0);
+      if (at_head[t]) begin
+        head_o = head_o | TagW'(t);
       end
     end
   end
 
   assign head_valid_o = (fill_q != '0);
-  assign head_o       = slot_q[head_q];
   assign held_o       = held_q;
 
+  // A pop moves every tag one step closer to the head, and a pushed tag goes behind
+  // the tags left after the pop
+  logic [PtrW-1:0] base;
+
   always_comb begin
-    head_d = head_q;
     held_d = held_q | push_i;
     if (pop_i) begin
-      head_d = head_q + 1'b1;
       held_d[head_o] = 1'b0;
     end
-    tail_d = tail_q + PtrW'(pushes);
     fill_d = fill_q + pushes - FillW'(pop_i);
+    base   = PtrW'(fill_q) - PtrW'(pop_i);
+    for (int unsigned t = 0; t < Tags; t++) begin
+      position_d[t] = position_q[t] - PtrW'(pop_i);
+      if (push_i[t]) begin
+        position_d[t] = base + PtrW'(rank[t]);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q <= '0;
-      tail_q <= '0;
       fill_q <= '0;
       held_q <= '0;
     end else begin
-      head_q <= head_d;
-      tail_q <= tail_d;
       fill_q <= fill_d;
       held_q <= held_d;
     end
   end
 
+  // Meaningful only while the tag is held
   always_ff @(posedge clk_i) begin
-    for (int unsigned s = 0; s < Tags; s++) begin
-      if (write[s]) begin
-        slot_q[s] <= write_tag[s];
-      end
-    end
+    position_q <= position_d;
   end
 
   // Occupancy
@@ -105,32 +97,18 @@ module vy_rrc_fifo
   `VY_PROVE(a_no_underflow, !(pop_i && (fill_q == '0)))
   `VY_PROVE(a_push_once, (push_i & held_q) == '0)
   `VY_PROVE(a_held_fill, 32'($countones(held_q)) == 32'(fill_q))
-  `VY_PROVE(a_tail, tail_q == head_q + PtrW'(fill_q))
 
 `ifndef SYNTHESIS
-  // Position of every held tag, counted from the head
-  logic [Tags-1:0]           slot_used;
-  logic [Tags-1:0][PtrW-1:0] position;
-  logic [Tags-1:0]           position_ok;
+  // Every held tag has a distance of its own below the fill, so the held tags take
+  // the places from the head to the tail in some order
+  logic [Tags-1:0] position_ok;
 
   always_comb begin
-    position    = '0;
-    position_ok = '1;
-    for (int unsigned s = 0; s < Tags; s++) begin
-      logic [PtrW-1:0] offset;
-      offset       = PtrW'(s) - head_q;
-      slot_used[s] = (FillW'(offset) < fill_q);
-    end
-    for (int unsigned s = 0; s < Tags; s++) begin
-      if (slot_used[s]) begin
-        position[slot_q[s]] = PtrW'(s) - head_q;
-        if (!held_q[slot_q[s]] || 32'(slot_q[s]) >= Tags) begin
-          position_ok[s] = 1'b0;
-        end
-        for (int unsigned u = 0; u < Tags; u++) begin
-          if (u != s && slot_used[u] && slot_q[u] == slot_q[s]) begin
-            position_ok[s] = 1'b0;
-          end
+    for (int unsigned a = 0; a < Tags; a++) begin
+      position_ok[a] = !held_q[a] || (FillW'(position_q[a]) < fill_q);
+      for (int unsigned b = 0; b < Tags; b++) begin
+        if (held_q[a] && held_q[b] && (a != b) && (position_q[a] == position_q[b])) begin
+          position_ok[a] = 1'b0;
         end
       end
     end
@@ -168,7 +146,7 @@ module vy_rrc_fifo
       older_ok[a] = 1'b1;
       for (int unsigned b = 0; b < Tags; b++) begin
         if (held_q[a] && held_q[b] && (a != b) &&
-            (older_q[a][b] != (position[a] < position[b]))) begin
+            (older_q[a][b] != (position_q[a] < position_q[b]))) begin
           older_ok[a] = 1'b0;
         end
         if ((!(held_q[a] && held_q[b]) || (a == b)) && older_q[a][b]) begin
@@ -206,12 +184,12 @@ module vy_rrc_fifo
 
   always_comb begin
     for (int unsigned t = 0; t < Tags; t++) begin
-      popped_ok[t] = !held_q[t] || (32'(popped_q[t]) + 32'(position[t]) <= Tags - 1);
+      popped_ok[t] = !held_q[t] || (32'(popped_q[t]) + 32'(position_q[t]) <= Tags - 1);
     end
   end
 
   // The head is the oldest held tag, and a tag leaves after at most Tags - 1 pops
-  `VY_PROVE(a_slots_held, position_ok == '1)
+  `VY_PROVE(a_positions, position_ok == '1)
   `VY_PROVE(a_older_position, older_ok == '1)
   `VY_PROVE(a_pop_oldest, !pop_i || (older_q[head_o] == (held_q & ~(Tags'(1) << head_o))))
   `VY_PROVE(a_pop_bound, popped_ok == '1)

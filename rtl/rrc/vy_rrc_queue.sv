@@ -5,33 +5,33 @@
 module vy_rrc_queue
   import vy_pkg::*;
 #(
-    parameter int unsigned Tags = NumTags
+  parameter int unsigned Tags = NumTags
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    input logic [    EpochW-1:0]           epoch_i,
-    input logic [           2:0][OfsW-1:0] ofs_step1_i,
-    input logic [MaxStrobes-1:0][OfsW-1:0] ofs_step2_i,
+  input logic [    EpochW-1:0]           epoch_i,
+  input logic [           2:0][OfsW-1:0] ofs_step1_i,
+  input logic [MaxStrobes-1:0][OfsW-1:0] ofs_step2_i,
 
-    input logic     [Tags-1:0]            job_end_i,
-    input logic     [Tags-1:0]            req_pend_i,
-    input logic     [Tags-1:0]            req_out_i,
-    input logic     [Tags-1:0][StepW-1:0] step_next_i,
-    input logic     [Tags-1:0][StepW-1:0] step_i,
-    input outcome_e [Tags-1:0]            outcome_i,
-    input logic     [Tags-1:0][ProfW-1:0] profile_i,
+  input logic     [Tags-1:0]            job_end_i,
+  input logic     [Tags-1:0]            req_pend_i,
+  input logic     [Tags-1:0]            req_out_i,
+  input logic     [Tags-1:0][StepW-1:0] step_next_i,
+  input logic     [Tags-1:0][StepW-1:0] step_i,
+  input outcome_e [Tags-1:0]            outcome_i,
+  input logic     [Tags-1:0][ProfW-1:0] profile_i,
 
-    output logic            req_load_o,
-    output logic [TagW-1:0] req_tag_o,
+  output logic            req_load_o,
+  output logic [TagW-1:0] req_tag_o,
 
-    output logic    rd_req_valid_o,
-    input  logic    rd_req_ready_i,
-    output rd_req_t rd_req_o,
+  output logic    rd_req_valid_o,
+  input  logic    rd_req_ready_i,
+  output rd_req_t rd_req_o,
 
-    output logic         so_valid_o,
-    input  logic         so_ready_i,
-    output status_only_t so_o
+  output logic         so_valid_o,
+  input  logic         so_ready_i,
+  output status_only_t so_o
 );
 
   `include "vy_assert.svh"
@@ -75,27 +75,27 @@ module vy_rrc_queue
   assign so_load  = so_fifo_valid && (!so_valid_q || so_ready_i);
 
   vy_rrc_fifo #(
-      .Tags(Tags)
+    .Tags(Tags)
   ) u_req_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (req_join_q),
-      .pop_i       (req_pop),
-      .head_valid_o(req_fifo_valid),
-      .head_o      (req_tag),
-      .held_o      (req_in_q)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (req_join_q),
+    .pop_i       (req_pop),
+    .head_valid_o(req_fifo_valid),
+    .head_o      (req_tag),
+    .held_o      (req_in_q)
   );
 
   vy_rrc_fifo #(
-      .Tags(Tags)
+    .Tags(Tags)
   ) u_so_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (so_join_q),
-      .pop_i       (so_load),
-      .head_valid_o(so_fifo_valid),
-      .head_o      (so_tag),
-      .held_o      (so_in_q)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (so_join_q),
+    .pop_i       (so_load),
+    .head_valid_o(so_fifo_valid),
+    .head_o      (so_tag),
+    .held_o      (so_in_q)
   );
 
   // A request joins the queue once nothing of its tag is outstanding, waits at the
@@ -232,7 +232,7 @@ module vy_rrc_queue
     for (int unsigned t = 0; t < Tags; t++) begin
       req_wait_ok[t] = !req_live_q[t] ||
           (req_join_q[t] && (req_wait_q[t] == '0)) ||
-          (req_in_q[t] && (32'(req_wait_q[t]) + 32'(u_req_fifo.position[t]) <= Tags));
+          (req_in_q[t] && (32'(req_wait_q[t]) + 32'(u_req_fifo.position_q[t]) <= Tags));
     end
   end
 
