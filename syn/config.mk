@@ -45,3 +45,15 @@ export PLACE_DENSITY    = 0.6
 ifeq ($(DESIGN_NAME),vy_sel6of16)
 export VERILOG_TOP_PARAMS = W 6
 endif
+
+# vy_rrc is laid out alone with room around its cells. At the 50 % default its
+# detailed routing ran into M2 end-of-line and spacing violations at the pins of
+# dense clusters of small cells, so each cell gets two free sites on both sides in
+# global placement and one in detailed placement
+ifeq ($(DESIGN_NAME),vy_rrc)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.65
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+export GPL_ROUTABILITY_DRIVEN = 1
+endif
