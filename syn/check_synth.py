@@ -13,7 +13,12 @@ def fail(message):
 def hierarchy(stat_text, top):
     start = stat_text.find("=== design hierarchy ===")
     if start < 0:
-        fail(f"no design hierarchy section in the report of {top}")
+        # A module without submodules has only its own section
+        match = re.search(rf"^=== {re.escape(top)} ===$.*?^\s+(\d+)\s+([\d.]+(?:E[+-]\d+)?)\s+cells$",
+                          stat_text, re.M | re.S)
+        if not match:
+            fail(f"no design hierarchy section and no cell count in the report of {top}")
+        return [(top, int(match.group(1)), float(match.group(2)))]
     rows = []
     for line in stat_text[start:].splitlines()[1:]:
         match = re.fullmatch(r"\s+(\d+)\s+([\d.]+(?:E[+-]\d+)?)\s+(\S+)", line)
