@@ -234,7 +234,7 @@ when its read timer reaches ``READ_TIMEOUT``. A limit of zero turns its check of
 cycle, the lowest tag first. The compare stays in ``vy_rrc`` because it feeds the
 choice of that job and the job events of the same cycle, and synthesis restructures
 that path only within one module. With the compare in ``vy_rrc_timer``, the path
-from ``cfg_i`` to ``job_release_prof_o`` had about 200 ps less slack.
+from ``cfg_i`` to ``job_release_prof_o`` had about 160 ps less slack in synthesis.
 
 Read requests and status-only completions leave ``vy_rrc_queue`` through two FIFOs of
 tags (``vy_rrc_fifo``), each as deep as there are tags. A FIFO takes any set of tags in
