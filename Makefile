@@ -169,11 +169,12 @@ gate-reset-cnp gate-reset-vnp: gate-reset-%: gate-netlist
 	$(GATE_RESET_CHECK) $(GATE_DIR)/reset_$*.log $*_lane
 
 # Place and route, unit by unit from the same configuration and SDC. The check and
-# variable-node units are laid out by their lanes and vy_ingest by its lane selector.
-# vy_mem is laid out by its memory bank and its read rotator (the wider of its two),
-# and vy_sched whole. vy_synd is past the size a layout takes here and has no lane,
-# so it is not in the list. A layout can take 12 GB, so run one at a time.
-PNR_UNITS ?= vy_vnp_lane vy_cnp_lane vy_sel6of16 vy_rrc vy_regs vy_mem_bank vy_rotate vy_sched
+# variable-node units are laid out by their lanes, vy_ingest by its lane selector and
+# its two submodules, vy_mem by its memory bank and its read rotator (the wider of its
+# two), vy_synd by its four submodules, and vy_rrc, vy_regs and vy_sched whole. A
+# layout can take 12 GB, so run one at a time.
+PNR_UNITS ?= vy_vnp_lane vy_cnp_lane vy_sel6of16 vy_ingest_strobe vy_ingest_llr vy_rrc vy_regs \
+             vy_mem_bank vy_rotate vy_sched vy_synd_prod vy_synd_acc vy_synd_dec vy_synd_out
 PNR_FLOW   = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$*
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))

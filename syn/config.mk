@@ -40,8 +40,8 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY    = 0.6
 
-# vy_ingest is past the size a layout takes here, so it is laid out by its lane
-# selector at the width of the channel LLRs (LlrW)
+# The lane selectors of vy_ingest are laid out alone at the width of the channel LLRs
+# (LlrW), and its own logic by its two submodules
 ifeq ($(DESIGN_NAME),vy_sel6of16)
 export VERILOG_TOP_PARAMS = W 6
 endif
