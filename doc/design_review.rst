@@ -134,6 +134,18 @@ reviewed with the same method. Rows 17 to 20 changed the block.
      cast to a width and used as an index, a                 up with the same first hit, and genvars are   modules against the release;
      shift or a comparison operand.                          cast to unsigned before a size cast.          gate-level smoke and soft
                                                                                                            cases
+25   The offsets of ``GAMMA`` were read live by    medium    ``vy_sched_ctrl`` takes both offsets at the   race_cfg_gamma; assertion
+     ``vy_vnp``, so a write during a decode mixed            decode start with the iteration limit, and    a_gamma_steady of vy_vnp
+     two offsets in one layer and expanded a                 ``vy_vnp`` reads them from there. The
+     check-to-variable list with one offset when             Interface document gives the cycle in which
+     it was added and another when it was                    each setting is taken.
+     subtracted.
+26   The request and completion FIFOs of           medium    Each held tag keeps its distance from the     formal proof rrc/vy_rrc;
+     ``vy_rrc`` matched the rank of every tag                head, lowered by each pop and set on a push,  job-flow, race and flow cases;
+     against every slot, 15,000 cells, and their             which gives the same order in about 4,000     equivalence with the old FIFO
+     cells filled the placement bins with the                cells for both FIFOs.                         at 4 tags
+     most pins, where the router failed on M2 pin
+     access.
 ===  ============================================  ========  ============================================  ==============================
 
 Tracker review

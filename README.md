@@ -137,23 +137,28 @@ come from one `.ci/run` on the RTL of this release.
 | `make formal` on 8 cores | none | 9.4 minutes (563 s) wall and 1,212 s of CPU time (1,188 s user, 24 s system) for the 7 proofs, on the shared machine at a load of 20 to 40 | `make formal` |
 | `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | missed: 45.4 minutes (2,723 s) of wall time and 271 minutes of CPU time (259.3 user, 11.6 system) on 8 cores, for lint, elab, test on coverage builds, coverage, formal, the 60 mutants and the 7 probes. `ccache` and clang 19 were already installed on the machine, so the apt step did not run, and the compiler cache started empty | `.ci/run` |
 | lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 11.6 minutes (693 s) in the `.ci/run` above, on coverage builds, above the target | `make lint elab test` |
-| size of the RTL | 7,000 to 9,500 lines, a guide only | 8,315 lines of SystemVerilog in `rtl/` outside `rtl/track` (`wc -l rtl/*/*.sv rtl/*/*.svh`), and 2,255 in the tracker's `rtl/track` | none |
-| cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 (netlist of the RTL before the storage moves) | `make synth` |
-| cells of the whole design | 0.7 to 1 million | 1,570,664 cells, 311,560 um2 of cells and macros, above the target (netlist of the RTL before the storage moves) | `make synth` |
-| macros | about 280 register files and 32 RAMs | 293 `fakeregfile_128x64` and 32 `fakeram_256x64` (netlist of the RTL before the storage moves) | `make synth` |
-| setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | +197.3 ps (TNS 0), hold +54.8 ps; worst path `rd_rsp_i` to the live-job count of `vy_regs` (netlist of the RTL before the storage moves) | `make synth` |
-| synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass (netlist of the RTL before the storage moves) | `make gate-reset-top` |
-| the same with X on every data input while its valid is low | pass | pass (netlist of the RTL before the storage moves) | `make gate-reset-top` |
-| each lane netlist alone leaves reset from X with its macro enables, buffer addresses and valids known | pass | pass for `vy_cnp_lane` and `vy_vnp_lane` (netlist of the RTL before the storage moves) | `make gate-reset-cnp`, `make gate-reset-vnp` |
+| size of the RTL | 7,000 to 9,500 lines, a guide only | 8,812 lines of SystemVerilog in `rtl/` outside `rtl/track` (`wc -l rtl/*/*.sv rtl/*/*.svh`), and 2,255 in the tracker's `rtl/track` | none |
+| cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
+| cells of the whole design | 0.7 to 1 million | 1,324,433 cells, 280,400 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM) | `make synth` |
+| macros | about 280 register files and 32 RAMs | 305 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
+| setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | +202.1 ps (TNS 0), hold +54.8 ps; worst path from the abort valid of `vy_regs_file` to a read address of a `vy_cnp_lane` buffer | `make synth` |
+| synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass | `make gate-reset-top` |
+| the same with X on every data input while its valid is low | pass | pass | `make gate-reset-top` |
+| each lane netlist alone leaves reset from X with its macro enables, buffer addresses and valids known | pass | pass for `vy_cnp_lane` and `vy_vnp_lane` | `make gate-reset-cnp`, `make gate-reset-vnp` |
 | smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (built in 1,273 s beside other runs, simulated in 430 s) (netlist of the RTL before the storage moves) | `make gate-smoke` |
 | a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation (netlist of the RTL before the storage moves) | `make gate-soft` |
 | `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized (netlist of the RTL before the storage moves) | `make gate-smoke` |
 | `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 18,482 cells and 4 macros on 7,116 um2, 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
 | `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 8,243 cells and 5 macros on 4,602 um2, 0 unrouted nets, 0 router DRC violations, setup +952.1 ps (WC) and +1,177.3 ps (BC), hold +21.1 ps (WC) and +5.1 ps (BC), 35 minutes, 3.1 GiB | `make pnr PNR_UNITS=vy_regs` |
 | `vy_sel6of16` (the lane selector of `vy_ingest`, `W` = 6) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 6,245 cells on 1,702 um2, 0 unrouted nets, 0 router DRC violations, setup +1,332.4 ps (WC) and +1,600.9 ps (BC), hold +39.8 ps (WC) and +51.1 ps (BC), 29 minutes, 7.1 GiB | `make pnr PNR_UNITS=vy_sel6of16` |
-| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed after two attempts: 6,911 router violations left in the second pass of detailed routing at 50 % utilization, and 10,848 after the first pass at 30 % (12.6 GB) | `make pnr PNR_UNITS=vy_rrc` |
-| `vy_cnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed after two attempts: 46,227 cells placed at 49 % utilization, global routing at 23 % of the tracks without overflow, detailed routing stopped by the out-of-memory killer both times at about 11 GB, halfway through its first pass with 4,912 violations | `make pnr PNR_UNITS=vy_cnp_lane` |
-| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed: `vy_vnp_lane`, `vy_regs` and `vy_sel6of16` pass, `vy_rrc` missed twice, `vy_cnp_lane` missed twice. `vy_mem`, `vy_sched` and `vy_synd` are not in the list (see the known issues) | `make pnr` |
+| `vy_ingest_llr` (the LLR conversion of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 25,319 cells on 6,193 um2 at 53 % utilization, 0 unrouted nets, 0 router DRC violations, setup +1,235.1 ps (WC) and +1,610.0 ps (BC), hold +38.1 ps (WC) and +60.9 ps (BC), 2 hours 7 minutes beside other runs, 6.4 GiB | `make pnr PNR_UNITS=vy_ingest_llr` |
+| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. On the RTL with the distance-based request FIFO, at 40 % utilization with cell padding: 30,995 cells placed on a 100.3 um square die, global routing at 17.9 % of the tracks without overflow, setup -14.1 ps at WC after global routing (`cfg_i` to `job_release_prof_o`, port to port). We stopped it 10 % into the first pass of detailed routing at 4.8 GB, when the machine ran short of memory. The two earlier misses are in the known issues | `make pnr PNR_UNITS=vy_rrc` |
+| `vy_cnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. A third run on 3 threads, beside other runs, placed 46,636 cells at 49 % utilization and reached 30 % of the first pass of detailed routing with 4,666 violations at 9.0 GB after 2 hours 34 minutes, where we stopped it at the end of the working time. The two earlier misses are in the known issues | `make pnr PNR_UNITS=vy_cnp_lane` |
+| `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed at clock tree synthesis: 1,497 cells and 11 macros at 35 % utilization, hold -138 ps at 482 endpoints after the clock tree (the macros' clock arrives about 220 ps late), and the flow stopped at its limit of hold buffers at -80.4 ps | `make pnr PNR_UNITS=vy_mem_bank` |
+| `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. 21,265 cells and 14 macros at 51.6 % utilization, global routing without overflow, setup +649.5 ps and hold +0.2 ps after global routing, 6,975 violations after the first pass of detailed routing (on M2 mostly end-of-line keep-out). We stopped it 10 % into the second pass at 6.8 GiB, when the machine ran short of memory | `make pnr PNR_UNITS=vy_sched` |
+| `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run | `make pnr PNR_UNITS=vy_rotate` |
+| `vy_ingest_strobe`, `vy_synd_prod`, `vy_synd_acc`, `vy_synd_dec` and `vy_synd_out` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run | `make pnr PNR_UNITS=...` |
+| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed: `vy_vnp_lane`, `vy_regs`, `vy_sel6of16` and `vy_ingest_llr` pass, `vy_mem_bank` missed once, `vy_rrc`, `vy_cnp_lane` and `vy_sched` were stopped, and six units have not been run | `make pnr` |
 
 The design is larger than planned. `make pnr` does not pass: three units are routed
 clean, `vy_rrc` and `vy_cnp_lane` missed after two attempts each, and `vy_mem`,
@@ -242,49 +247,55 @@ specification, at both noise levels (see the known issues).
 
 ## Known issues
 
-- The design was 1,570,664 cells in its last `make synth` against the planned 0.7 to
-  1 million. The 16 `vy_cnp_lane` instances take 743,000 (26,000 in their three ECNs
-  and 20,000 in the lane's delay lines and coefficient logic each). That synthesis ran
-  on the RTL before the storage of `vy_synd` and `vy_sched_tables` moved to RAM, where
-  the decision copies and output buffer of `vy_synd` took 175,700 cells and the column
-  row lists of `vy_sched_tables` 72,000. The moved RTL has not been synthesized with
-  the flow. A generic Yosys estimate gives `vy_synd` 7,379 flop bits and 8 macros
-  against 42,437 flop bits before, and `vy_sched_tables` 809 cells and 14 macros
-  against 40,588 cells and 10 macros.
-- The synthesis, gate-level smoke, soft-step and reset figures of the results table are
-  of the netlist of the RTL before those storage moves. The moved RTL passes the whole
-  top-level suite bit-exact with zero latency deviation, but no gate-level case has run
-  on it.
+- The design is 1,324,433 cells in `make synth` against the planned 0.7 to 1 million.
+  The 16 `vy_cnp_lane` instances take 743,488 (26,000 in their three ECNs and 20,000
+  in the lane's delay lines and coefficient logic each), the 16 `vy_vnp_lane` 270,672
+  and `vy_ingest` 117,470, of which 91,810 are its sixteen lane selectors. Before the
+  storage of `vy_synd` and `vy_sched_tables` moved to RAM the design was 1,570,664
+  cells.
+- The synthesis and gate-level figures are of the netlist of the RTL before two later
+  changes to `vy_rrc`: its request and completion FIFOs keep a distance from the head
+  per tag instead of matching ranks over every slot, and its timer limits are compared
+  next to the choice of the expiring job. `make synth SYNTH_TOP=vy_rrc` gives the
+  changed unit 29,189 cells against 38,932, with setup slack +222.9 ps. The changed
+  RTL passes the whole top-level suite and the `vy_rrc` proof, and the FIFO was
+  checked against the old one by a full equivalence proof at 4 tags and 2 million
+  random cycles at 32 tags, but no gate-level case has run on it.
 - The write mask of `fakeregfile_128x64` is driven active high, as the simulation
   model reads it. Neither the LEF nor the Liberty file of the platform states its
   polarity.
-- Place and route misses for most of the design. Counted with their submodules,
-  `make synth` gives `vy_ingest` 119,942 cells (26,590 of its own and 5,834 in each of
-  its sixteen `vy_sel6of16` selectors), `vy_mem` 69,302 (28,529 of its own and 30,052
-  in its two `vy_rotate` instances), `vy_sched` 90,568, `vy_synd` 216,373
-  (`vy_synd_out` 47,736, `vy_synd_acc` 33,078 and `vy_synd_dec` 128,000) and
-  `vy_cnp_lane` 46,000, against the 40,000 cells a layout takes in the memory of this
-  machine. The lane count is the package constant `Lanes`, so no unit can be laid out
-  at fewer lanes, and `vy_mem`, `vy_sched` and `vy_synd` have no lane-level module, so
-  they are not in `PNR_UNITS` and have never been laid out. `vy_ingest` is laid out by
-  its lane selector (`vy_sel6of16` at the 6-bit width `vy_ingest` uses), which passes.
-  Its whole layout was stopped by the out-of-memory killer in detailed routing at
-  16 GB, and we stopped `vy_mem` whole (81,301 standard cells and 176 macros in the
-  flow) in macro placement. `vy_rotate` alone cannot be placed at the flow's 50 %
-  utilization, because its 5,319 ports need a die perimeter of 511 um against 299 um.
-- `vy_rrc` (23,651 cells) missed place and route after two attempts. At the flow's 50 %
+- Place and route misses for most of the design. The units past the 40,000 cells a
+  layout takes in the memory of this machine are laid out by their submodules:
+  `vy_ingest` by its lane selector and its two submodules, `vy_mem` by the memories of
+  one bank and its read rotator, and `vy_synd` by its four submodules. Of these only
+  `vy_sel6of16` and `vy_ingest_llr` have routed. The write rotator of `vy_mem` (16,337
+  cells at `Width` 112) and the 26,488 cells of `vy_mem`'s own logic outside its banks
+  and rotators are in no layout unit.
+- The layout of one `vy_mem` bank misses hold at clock tree synthesis. Its port pins
+  drive the macros' data and address pins directly, the macros' clock arrives about
+  220 ps after the ideal clock once the tree is built, and the 5 % minimum input delay
+  of `syn/constraint.sdc` cannot cover that. Inside `vy_mem` these pins are fed by
+  flops on the same tree. A bank laid out alone would need a minimum input delay that
+  models those flops, or room for more hold buffers than the flow allows.
+- `vy_rrc` missed place and route twice before its FIFOs changed. At the flow's 50 %
   utilization the router still had 6,911 violations in its second pass when the
   out-of-memory killer stopped it at 11.3 GB. At 30 % utilization and a placement
-  density of 0.45 it had 10,848 after the first pass, at a peak of 12.6 GB, and we
-  stopped it when the machine ran out of memory. Global routing used 17 % of the
-  tracks, and most violations were end-of-line keep-out and spacing on M2, so the
-  router fails on pin access in dense cell clusters rather than on wiring demand.
-- `vy_cnp_lane` (46,227 cells) missed place and route after two attempts. It places at
-  49 % utilization and global routing uses 23 % of the tracks without overflow, but
-  detailed routing needs more than the 11 GB the shared machine had free beside the
-  other runs. The out-of-memory killer stopped it both times halfway through the first
-  pass, with 4,912 violations at that point. A machine with about 16 GB free for one
-  layout would show whether it closes.
+  density of 0.45 it had 10,848 after the first pass, at a peak of 12.6 GB. Most
+  violations were end-of-line keep-out and spacing on M2. The block was then 38,932
+  cells, 15,000 of them in the two FIFOs, whose cells made up 80 % of the placement
+  bins with the most pins. The distance-based FIFOs bring the block to 29,189 cells and
+  the worst bin from 548 to 337 pins at 40 % utilization with cell padding, but the
+  layout on that RTL was stopped in detailed routing, so whether the router now closes
+  is not known. It also had -14.1 ps of setup at WC after global routing on the
+  combinational path from `cfg_i` to `job_release_prof_o`.
+- `vy_cnp_lane` (46,636 cells) has not routed. It places at 49 % utilization and global
+  routing uses 23 % of the tracks without overflow, but detailed routing needs more
+  than the memory the shared machine had free beside the other runs. The out-of-memory
+  killer stopped it twice halfway through the first pass, and a third run on 3 threads
+  was stopped at 30 % of the first pass, with 4,666 violations at 9.0 GB. A machine with
+  about 16 GB free for one layout would show whether it closes.
+- `vy_sched` was stopped in the second pass of detailed routing with 6,975 violations
+  after the first, mostly end-of-line keep-out on M2 as in `vy_rrc`.
 - A unit placed alone keeps 20 % of the period on each side of its ports, not the 30 %
   of the whole design, because with 30 % the combinational port-to-port paths of
   `vy_rrc` (`cfg_i` to `event_o`) failed by 155.7 ps.
