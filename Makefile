@@ -134,10 +134,11 @@ gate-smoke: gate-models
 
 # A step-2 read on the default profile and soft steps on the worn profile, on the same
 # netlist, because the smoke case never runs the soft paths of vy_ingest or the worn
-# schedule. Both cases share one build with the smoke case.
+# schedule. Both cases share one build with the smoke case, so under make -j they wait
+# for it rather than build the same folder at the same time.
 GATE_SOFT_CASES := gate/gate_soft_default gate/gate_soft_worn
 
-gate-soft: gate-models
+gate-soft: gate-models | $(if $(filter gate-smoke gate,$(MAKECMDGOALS)),gate-smoke)
 	$(PYTHON) dv/tb/run_top.py --build $(GATE_DIR) --jobs $(JOBS) --netlist $(GATE_MODELS) \
 	  --cell-models $(GATE_MODELS)/asap7_cells.v --build-timeout $(GATE_BUILD_TIMEOUT) $(GATE_SOFT_CASES) \
 	  | tee $(GATE_DIR)/soft.log
