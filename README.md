@@ -145,9 +145,9 @@ come from one `.ci/run` on the RTL of this release.
 | synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass | `make gate-reset-top` |
 | the same with X on every data input while its valid is low | pass | pass | `make gate-reset-top` |
 | each lane netlist alone leaves reset from X with its macro enables, buffer addresses and valids known | pass | pass for `vy_cnp_lane` and `vy_vnp_lane` | `make gate-reset-cnp`, `make gate-reset-vnp` |
-| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (built in 1,273 s beside other runs, simulated in 430 s) (netlist of the RTL before the storage moves) | `make gate-smoke` |
-| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation (netlist of the RTL before the storage moves) | `make gate-soft` |
-| `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized (netlist of the RTL before the storage moves) | `make gate-smoke` |
+| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (built in 628 s beside other runs, simulated in 102 s) | `make gate-smoke` |
+| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 305 and 320 s | `make gate-soft` |
+| `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized | `make gate-smoke` |
 | `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 18,482 cells and 4 macros on 7,116 um2, 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
 | `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 8,243 cells and 5 macros on 4,602 um2, 0 unrouted nets, 0 router DRC violations, setup +952.1 ps (WC) and +1,177.3 ps (BC), hold +21.1 ps (WC) and +5.1 ps (BC), 35 minutes, 3.1 GiB | `make pnr PNR_UNITS=vy_regs` |
 | `vy_sel6of16` (the lane selector of `vy_ingest`, `W` = 6) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 6,245 cells on 1,702 um2, 0 unrouted nets, 0 router DRC violations, setup +1,332.4 ps (WC) and +1,600.9 ps (BC), hold +39.8 ps (WC) and +51.1 ps (BC), 29 minutes, 7.1 GiB | `make pnr PNR_UNITS=vy_sel6of16` |
@@ -160,16 +160,14 @@ come from one `.ci/run` on the RTL of this release.
 | `vy_ingest_strobe`, `vy_synd_prod`, `vy_synd_acc`, `vy_synd_dec` and `vy_synd_out` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run | `make pnr PNR_UNITS=...` |
 | every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed: `vy_vnp_lane`, `vy_regs`, `vy_sel6of16` and `vy_ingest_llr` pass, `vy_mem_bank` missed once, `vy_rrc`, `vy_cnp_lane` and `vy_sched` were stopped, and six units have not been run | `make pnr` |
 
-The design is larger than planned. `make pnr` does not pass: three units are routed
-clean, `vy_rrc` and `vy_cnp_lane` missed after two attempts each, and `vy_mem`,
-`vy_sched` and `vy_synd` have never been laid out. The whole design was synthesized
-again after the `vy_rotate` fix, and on that netlist the smoke case, a step-2 read on
-the default profile and soft steps on the worn profile pass bit-exact with zero
-latency deviation, and the reset checks pass. The storage of `vy_synd` and
-`vy_sched_tables` has since moved to RAM, which the top-level suite checks on the
-RTL, but that RTL has not been synthesized, so the synthesis and gate-level figures
-are of the netlist before the move. The selector proof at 16 candidates does not
-finish. The known issues below give the reasons.
+The design is larger than planned. The whole design was synthesized after the storage
+of `vy_synd` and `vy_sched_tables` moved to RAM, and on that netlist the smoke case,
+a step-2 read on the default profile and soft steps on the worn profile pass bit-exact
+with zero latency deviation, and the reset checks pass. Two later changes to `vy_rrc`
+are not in that netlist. `make pnr` does not pass: four units are routed clean, one
+missed, three were stopped in detailed routing on the shared machine, and six have not
+been run. The selector proof at 16 candidates does not finish. The known issues below
+give the reasons.
 
 ## Read-reference tracker
 
