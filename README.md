@@ -122,21 +122,21 @@ come from one `.ci/run` on the RTL of this release.
 | jobs live at once | 32 | 32 (`flow_grosbeak`) | `make test` |
 | profiles loaded at run time | up to 4 | 4, in the job-flow cases | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2, 2,000 codewords per point | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
-| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 323 of 323: 201 model tests (98 of the decoder's model, 103 of the tracker's), 18 check-node tests, 81 top-level cases and 23 tracker cases, with no known failure | `make test` |
+| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 349 of 349: 217 model tests (114 of the decoder's model, 103 of the tracker's), 18 check-node tests, 91 top-level cases and 23 tracker cases, with no known failure | `make test` |
 | reset in mid-traffic, and an access on every port in the first cycle after it | pass | pass (`jobs_reset`, `flow_linnet`) | `make test` |
 | Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 16 in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
 | unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
 | line and branch coverage of the RTL | 90 % each, every exclusion with a reason | lines 98.5 % (98.7 % with the four listed waivers, each with its reason), branches 96.6 % (97.3 %), both blocks together; the decoder's units 94.9 to 100 % of lines, the tracker 95.4 % of lines and 92.1 % of branches | `make coverage` |
 | test-plan cover points hit | all | 34 of 34 of the decoder and 27 of 27 of the tracker | `make coverage` |
-| formal proofs, bounded ones with their depth | pass | 10 of 10 pass in the CI run: 7 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_rrc`) in 486 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
+| formal proofs, bounded ones with their depth | pass | 10 of 10 pass in the CI run: 7 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_rrc`) in 310 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
 | deliberate test mutants killed | 30 per block, half in control logic, at most 2 waived | 30 of 30 of the decoder (15 control, 15 datapath) and 30 of 30 of the tracker (15 control, 15 datapath), none waived | `make mutants` |
 | checker probes at the input port caught by the check they name | all | 7 of 7 | `make mutants` |
-| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 22.5 minutes (1,348 s) for the 60 drawn mutants and the 7 probes, with five builds at once and a peak of 5.6 GiB, within the `.ci/run` below | `make mutants` |
+| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 11.0 minutes (660 s) for the 60 drawn mutants and the 7 probes, with five builds at once and a peak of 2.9 GiB, within the `.ci/run` below | `make mutants` |
 | CPU time of the coverage build of `tb_top` | none | 676 s with clang at `-O1`, against 2,044 s with GCC at `-Os` (Verilator's default) and the same simulation speed, on 8 cores of the shared machine at a load of 15 to 40 | `make test` |
-| CPU time of one top-level mutant (row m01 with the unchanged build, so two builds of `tb_top` and one run of `smoke`) | none | 517 s with clang against 728 s with GCC, both at `-O0`, run side by side on 8 cores of the shared machine | `make mutants` |
+| CPU time of one top-level mutant build | none | 34 s for m25 after the unchanged build filled the compiler cache (35 of its 39 compiler calls served from the cache), against 236 s for a whole build in eight groups with loops unrolled, on the shared machine | `make mutants` |
 | `make formal` on 8 cores | none | 9.4 minutes (563 s) wall and 1,212 s of CPU time (1,188 s user, 24 s system) for the 7 proofs, on the shared machine at a load of 20 to 40 | `make formal` |
-| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | missed: 45.4 minutes (2,723 s) of wall time and 271 minutes of CPU time (259.3 user, 11.6 system) on 8 cores, for lint, elab, test on coverage builds, coverage, formal, the 60 mutants and the 7 probes. `ccache` and clang 19 were already installed on the machine, so the apt step did not run, and the compiler cache started empty | `.ci/run` |
-| lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 11.6 minutes (693 s) in the `.ci/run` above, on coverage builds, above the target | `make lint elab test` |
+| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | wall time met, CPU time missed: 30.8 minutes (1,846 s) of wall time and 184.5 minutes of CPU time (175.6 user, 8.9 system) on 8 cores, for lint, elab, test on coverage builds, coverage, formal, the 60 mutants and the 7 probes. A 2-core layout of 3,700 cells ran beside it. `ccache` and clang 19 were already installed, so the apt step did not run, and the compiler cache started empty | `.ci/run` |
+| lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 11.8 minutes (710 s) in the `.ci/run` above, on coverage builds, above the target | `make lint elab test` |
 | size of the RTL | 7,000 to 9,500 lines, a guide only | 8,812 lines of SystemVerilog in `rtl/` outside `rtl/track` (`wc -l rtl/*/*.sv rtl/*/*.svh`), and 2,255 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
 | cells of the whole design | 0.7 to 1 million | 1,324,433 cells, 280,400 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM) | `make synth` |
@@ -325,14 +325,17 @@ specification, at both noise levels (see the known issues).
   after the mark, as the Interface document says, but no port shows that cycle, because the
   next read can only complete after the conversion has read the strobe-count memory.
   Only the case of a page that waits for the core is checked (`race_abort_queued`).
-- `.ci/run` misses both of its time targets. On 8 cores it took 45.4 minutes of wall
-  time and 271 minutes of CPU time, against about half an hour and about 150 minutes,
-  so a 2-core machine would need more than two hours and miss CI's 120 minutes. The
-  60 mutant builds (22.5 minutes, most of it the 29 top-level builds of about 230 s
-  of CPU each, which the compiler cache cannot share because every mutant changes a
-  header that each generated file includes) and the four test suites on coverage
-  builds (11.6 minutes) are most of it. Building `vy_sel6of16` and the lanes as
-  separate Verilator blocks, so that mutant builds reuse their objects, is not tried.
+- `.ci/run` misses its CPU target. On 8 cores it took 30.8 minutes of wall time, about
+  the half hour asked, but 184.5 minutes of CPU time against about 150, so a 2-core
+  machine would need at least 92 minutes, inside CI's 120 but with little margin, and
+  no 2-core run has been tried. The four test suites on coverage builds take most of it
+  (11.8 minutes of wall time on 8 jobs). Mutant builds now reuse the unchanged build
+  through the compiler cache (`make mutants` fell from 22.5 to 11.0 minutes), and
+  building the lanes and `vy_sel6of16` as separate Verilator blocks was measured and
+  rejected, because it made a build of `tb_top` cost 444 s of CPU against 236 s. A
+  probe that adds a register still misses the cache on most files. The suite time-outs
+  (900 s for a check-node build, 1,200 s for the model suite) were reached on this
+  machine under a load of 20 to 40 from other runs.
 - The reset check of the top netlist replaces the 16 + 16 lane netlists by stand-ins
   that drive X on every output, because the whole netlist would need about 17 GB in
   Icarus. A pass holds for the full netlist, because a stand-in is never more known
