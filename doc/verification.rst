@@ -176,18 +176,17 @@ longest proof (``vy_rrc``) 486 s, and ``make mutants`` 1,348 s for the 60 drawn
 mutants of both blocks and the 7 probes, at a peak of 5.6 GiB. Both of its time
 targets are missed (see the known issues of the README).
 
-With the cached mutant builds, ``.ci/run`` was run again from a clean clone of the
-tree with an empty home folder and an empty compiler cache (``env -i PATH=$PATH
-HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME TERM=dumb TMPDIR=/tmp /usr/bin/time -v
-.ci/run``). The machine was shared with two layouts, a synthesis and other test runs,
-at a load of 20 to 40 and at times with 1.5 GB of free memory, so a first attempt was
-stopped after 7 minutes to give the memory back. The second attempt failed after
-39.1 minutes of wall time and 65.0 minutes of CPU time (3,810 s user, 91 s system).
-The model suite passed 201 tests in 904 s, the track suite 23 in 441 s, and the
-top-level suite 81 in 2,140 s after a build of about 20 minutes. The check-node suite
-failed all 18 tests because its two builds, then at ``-O1``, ran past their 900 s
-time-out, so ``make`` stopped before coverage, formal and mutants. There is no whole
-figure yet for the cached mutant builds or for the ``-O0`` check-node builds.
+With the cached mutant builds and the ``-O0`` check-node builds, ``.ci/run`` was run
+from a clean clone with an empty home folder and an empty compiler cache (``env -i
+PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME TERM=dumb TMPDIR=/tmp /usr/bin/time
+-v .ci/run``) on the 8-core machine, with a 2-core layout of 3,700 cells beside it. A
+first try on a machine shared with two layouts and a synthesis, at a load of 20 to 40,
+failed when the two check-node builds, then at ``-O1``, ran past their 900 s
+time-out. The run with the machine otherwise quiet passed in 30.8 minutes of wall time
+and 184.5 minutes of CPU time (175.6 user, 8.9 system). Its four test suites passed
+349 tests in 710 s on coverage builds, the longest proof (``vy_rrc``) took 310 s, and
+``make mutants`` killed all 67 rows in 660 s at a peak of 2.9 GiB. The wall-time target
+is met and the CPU target of about 150 minutes is missed.
 
 Test plan
 ---------
