@@ -179,10 +179,11 @@ targets are missed (see the known issues of the README).
 With the cached mutant builds and the ``-O0`` check-node builds, ``.ci/run`` was run
 from a clean clone with an empty home folder and an empty compiler cache (``env -i
 PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME TERM=dumb TMPDIR=/tmp /usr/bin/time
--v .ci/run``) on the 8-core machine, with a 2-core layout of 3,700 cells beside it. A
+-v .ci/run``) on the 8-core machine. The gate-level cases ran beside it for its first
+8 minutes and a 2-core layout of 3,700 cells throughout. A
 first try on a machine shared with two layouts and a synthesis, at a load of 20 to 40,
 failed when the two check-node builds, then at ``-O1``, ran past their 900 s
-time-out. The run with the machine otherwise quiet passed in 30.8 minutes of wall time
+time-out. The second run passed in 30.8 minutes of wall time
 and 184.5 minutes of CPU time (175.6 user, 8.9 system). Its four test suites passed
 349 tests in 710 s on coverage builds, the longest proof (``vy_rrc``) took 310 s, and
 ``make mutants`` killed all 67 rows in 660 s at a peak of 2.9 GiB. The wall-time target
