@@ -63,6 +63,12 @@ export DIE_AREA  = 0 0 160 160
 export CORE_AREA = 5 5 155 155
 endif
 
+# The strobe side of vy_ingest is mostly its six strobe-count macros, which the macro
+# placer cannot tile at 50 % utilization
+ifeq ($(DESIGN_NAME),vy_ingest_strobe)
+export CORE_UTILIZATION = 30
+endif
+
 # vy_rrc is laid out alone with room around its cells. At the 50 % default its
 # detailed routing ran into M2 end-of-line and spacing violations at the pins of
 # dense clusters of small cells, so each cell gets two free sites on both sides in

@@ -152,20 +152,21 @@ come from one `.ci/run` on the RTL of this release.
 | `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 8,243 cells and 5 macros on 4,602 um2, 0 unrouted nets, 0 router DRC violations, setup +952.1 ps (WC) and +1,177.3 ps (BC), hold +21.1 ps (WC) and +5.1 ps (BC), 35 minutes, 3.1 GiB | `make pnr PNR_UNITS=vy_regs` |
 | `vy_sel6of16` (the lane selector of `vy_ingest`, `W` = 6) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 6,245 cells on 1,702 um2, 0 unrouted nets, 0 router DRC violations, setup +1,332.4 ps (WC) and +1,600.9 ps (BC), hold +39.8 ps (WC) and +51.1 ps (BC), 29 minutes, 7.1 GiB | `make pnr PNR_UNITS=vy_sel6of16` |
 | `vy_ingest_llr` (the LLR conversion of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 25,319 cells on 6,193 um2 at 53 % utilization, 0 unrouted nets, 0 router DRC violations, setup +1,235.1 ps (WC) and +1,610.0 ps (BC), hold +38.1 ps (WC) and +60.9 ps (BC), 2 hours 7 minutes beside other runs, 6.4 GiB | `make pnr PNR_UNITS=vy_ingest_llr` |
+| `vy_ingest_strobe` (strobe collection, strobe-count memory and conversion control of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 6,189 cells and 6 macros on 7,667 um2 at 32 % utilization, 0 unrouted nets, 0 router DRC violations, setup +616.2 ps (WC) and +1,063.2 ps (BC), hold +48.7 ps (WC) and +12.8 ps (BC), 12 minutes, 5.0 GiB. The first attempt at 50 % utilization stopped in macro placement, which found no tiling for the six macros | `make pnr PNR_UNITS=vy_ingest_strobe` |
 | `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. On the RTL with the distance-based request FIFO, at 40 % utilization with cell padding: 30,995 cells placed on a 100.3 um square die, global routing at 17.9 % of the tracks without overflow, setup -14.1 ps at WC after global routing (`cfg_i` to `job_release_prof_o`, port to port). We stopped it 10 % into the first pass of detailed routing at 4.8 GB, when the machine ran short of memory. The two earlier misses are in the known issues | `make pnr PNR_UNITS=vy_rrc` |
 | `vy_cnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. A third run on 3 threads, beside other runs, placed 46,636 cells at 49 % utilization and reached 30 % of the first pass of detailed routing with 4,666 violations at 9.0 GB after 2 hours 34 minutes, where we stopped it at the end of the working time. The two earlier misses are in the known issues | `make pnr PNR_UNITS=vy_cnp_lane` |
 | `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed at clock tree synthesis: 1,497 cells and 11 macros at 35 % utilization, hold -138 ps at 482 endpoints after the clock tree (the macros' clock arrives about 220 ps late), and the flow stopped at its limit of hold buffers at -80.4 ps | `make pnr PNR_UNITS=vy_mem_bank` |
 | `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. 21,265 cells and 14 macros at 51.6 % utilization, global routing without overflow, setup +649.5 ps and hold +0.2 ps after global routing, 6,975 violations after the first pass of detailed routing (on M2 mostly end-of-line keep-out). We stopped it 10 % into the second pass at 6.8 GiB, when the machine ran short of memory | `make pnr PNR_UNITS=vy_sched` |
 | `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run | `make pnr PNR_UNITS=vy_rotate` |
-| `vy_ingest_strobe`, `vy_synd_prod`, `vy_synd_acc`, `vy_synd_dec` and `vy_synd_out` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run | `make pnr PNR_UNITS=...` |
-| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed: `vy_vnp_lane`, `vy_regs`, `vy_sel6of16` and `vy_ingest_llr` pass, `vy_mem_bank` missed once, `vy_rrc`, `vy_cnp_lane` and `vy_sched` were stopped, and six units have not been run | `make pnr` |
+| `vy_synd_prod`, `vy_synd_acc`, `vy_synd_dec` and `vy_synd_out` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run | `make pnr PNR_UNITS=...` |
+| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed: `vy_vnp_lane`, `vy_regs`, `vy_sel6of16`, `vy_ingest_llr` and `vy_ingest_strobe` pass, so every cell of `vy_ingest` is in a routed layout, `vy_mem_bank` missed once, `vy_rrc`, `vy_cnp_lane` and `vy_sched` were stopped, and five units have not been run | `make pnr` |
 
 The design is larger than planned. The whole design was synthesized after the storage
 of `vy_synd` and `vy_sched_tables` moved to RAM, and on that netlist the smoke case,
 a step-2 read on the default profile and soft steps on the worn profile pass bit-exact
 with zero latency deviation, and the reset checks pass. Two later changes to `vy_rrc`
-are not in that netlist. `make pnr` does not pass: four units are routed clean, one
-missed, three were stopped in detailed routing on the shared machine, and six have not
+are not in that netlist. `make pnr` does not pass: five units are routed clean, one
+missed, three were stopped in detailed routing on the shared machine, and five have not
 been run. The selector proof at 16 candidates does not finish. The known issues below
 give the reasons.
 
@@ -265,8 +266,9 @@ specification, at both noise levels (see the known issues).
 - Place and route misses for most of the design. The units past the 40,000 cells a
   layout takes in the memory of this machine are laid out by their submodules:
   `vy_ingest` by its lane selector and its two submodules, `vy_mem` by the memories of
-  one bank and its read rotator, and `vy_synd` by its four submodules. Of these only
-  `vy_sel6of16` and `vy_ingest_llr` have routed. The write rotator of `vy_mem` (16,337
+  one bank and its read rotator, and `vy_synd` by its four submodules. Of these
+  `vy_sel6of16`, `vy_ingest_llr` and `vy_ingest_strobe` have routed, which covers
+  `vy_ingest`. The write rotator of `vy_mem` (16,337
   cells at `Width` 112) and the 26,488 cells of `vy_mem`'s own logic outside its banks
   and rotators are in no layout unit.
 - The layout of one `vy_mem` bank misses hold at clock tree synthesis. Its port pins
