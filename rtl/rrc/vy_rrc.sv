@@ -369,8 +369,10 @@ module vy_rrc
         req_pend_d[t] = 1'b0;
       end
 
-      // Packet left, the tag is free again
-      if (pkt_done_i && (pkt_done_tag_i == TagW'(t)) && (st == JobEnd)) begin
+      // Packet left, the tag is free again. A packet ends only a job that ended in an
+      // earlier cycle (a_pkt_done_end), so the registered state is tested and the
+      // release port does not wait for the end decisions of this cycle
+      if (pkt_done_i && (pkt_done_tag_i == TagW'(t)) && (state_q[t] == JobEnd)) begin
         st                 = JobFree;
         mark_d[t]          = 1'b0;
         job_release_o      = 1'b1;
