@@ -98,14 +98,17 @@ installed, under ``--build``, ``build/track`` by default), then generates,
 simulates and checks the cases on ``--jobs`` workers. Each case prints ``PASS name:``
 with the model's counts or ``FAIL name:`` with the first mismatches or the error, and
 the last line is ``N passed, M failed``. A generator error, a simulation error or
-time-out, a missing model or a trace without ``END`` fails the case. The checker runs
-as ``python3 -m vy_track_model.check TRACE --blocks 2048``. ``--coverage`` builds with
+time-out, a missing model or a trace without ``END`` fails the case. A case file may
+set ``blocks``, and the runner builds one model for each value of ``Blocks`` that the
+chosen cases use (``tb_track`` for 2,048 and ``tb_track_b<N>`` with ``-GBlocks=N``
+otherwise). The checker runs as ``python3 -m vy_track_model.check TRACE --blocks N``
+with the case's value. ``--coverage`` builds with
 Verilator line and user coverage, writes one data file per case under
 ``<build>/coverage`` and merges them into ``merged.info``. ``--known-fail NAME`` lets a
 listed case fail without failing the run, and ``--rtl`` takes another file list of
-the design. Every case uses the default ``Blocks`` of 2,048, so each reset costs a
-2,052-cycle sweep before the streams are taken. The whole set runs in under a minute
-on four workers.
+the design. At the default ``Blocks`` of 2,048 each reset costs a 2,052-cycle sweep
+before the streams are taken. The three builds (2,048, 64 and 5 blocks) take about 40 s
+each, and the cases then run in under a minute on four workers.
 
 Cases
 -----
@@ -176,7 +179,41 @@ case                          scenario        aim
                                               out-of-range results, events and lookups
 ``mixed_tlc``, ``mixed_qlc``  mixed           random reads with any offsets and counts,
                                               random register traffic
+``block_range_b64``,          block_range     every port and the table window on the
+``block_range_b5``                            edge blocks, words planted in the blocks
+                                              that a block number cut to the address
+                                              width would reach, then a firmware sweep
+                                              with every port waiting for its end
+``sweep_edges_b64``,          sweep_edges     one reset for each ``DEF_OFS`` write from
+``sweep_edges_b5``                            a few cycles before the last sweep update
+                                              to just after it, with every port offered
+                                              from reset, a table read waiting for the
+                                              sweep, and lookups of the last blocks
+``sweep_end_b5``              sweep_end       firmware sweeps of 5 blocks started from 5
+                                              cycles before to 5 after the last beat of
+                                              a soft read on block 4 or 3
 ============================  ==============  ==========================================
+
+The cases whose names end in ``_b64`` and ``_b5`` run with ``Blocks`` of 64 and 5. Five
+blocks is the smallest table that is not a power of two and has room left in its 3-bit
+address, and its sweep is short enough for a valley operation to reach its last slot.
+The edge blocks are ``Blocks`` - 1, ``Blocks``, the last value of the address range and
+the first past it (63 and 64 for 64 blocks, 7 and 8 for 5), that first value plus
+``Blocks`` - 1, 0x8000 and 0xFFFF. Every one of them from ``Blocks`` on must be
+dropped, counted in ``CNT_BAD``, answered with an error or answered SLVERR, and must
+leave the planted words alone.
+
+In ``sweep_end_b5`` the valley operation enters, relative to the first slot s of the
+sweep, in s+4 (the last slot, which pushes block 4 to s+5), in s+3 down to s, and in
+s-1 and s-2. With the four earliest sweeps the sweep starts before the last beat, and
+the read stalls for it. A valley operation never enters after the last slot, because
+it takes its slot ahead of the sweep.
+
+In ``sweep_edges_b64`` the ``DEF_OFS`` write executes in cycles 59 to 66, so it reaches
+the sweep from block 57 on, then from 58 on, and so on up to none. In the first four
+resets the table read is accepted during the sweep and enters in cycle 68, the first
+cycle after it, where it holds off the event offered there. In ``sweep_edges_b5`` the
+write executes in cycles 4 to 7.
 
 Review rows
 ~~~~~~~~~~~
@@ -257,6 +294,8 @@ The tracking targets of the specification (distance from the error-minimizing of
 excess bit errors, soft reads to converge) are not measured here. The
 ``channel_drift_tlc`` case feeds drifting pages and checks the arithmetic, and its
 strobe offsets follow the stimulus' own estimate instead of the tracker's lookups, so
-it is not a closed loop. No case uses a ``Blocks`` other than 2,048, and no case
-drives X or Z on an input. The testbench has no internal probes, so coverage of the
-RTL's own states comes only from Verilator line coverage with ``--coverage``.
+it is not a closed loop. ``Blocks`` is run at 2,048, 64 and 5 only, so a table of
+one block, whose address is still one bit wide, is not run. No case drives X or Z on
+an input. The testbench
+has no internal probes, so coverage of the RTL's own states comes only from Verilator
+line coverage with ``--coverage``.

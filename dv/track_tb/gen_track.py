@@ -143,19 +143,25 @@ class Segment:
     def lk(self, value, gap=None):
         self.add("lk", "s", f"{value:x}", *(() if gap is None else (gap,)))
 
-    def page(self, user, page, beats=BEATS, last_at=BEATS - 1, users=None, extra=()):
-        """One page of beats, with TLAST moved or missing and headers changed on request."""
+    def page(self, user, page, beats=BEATS, last_at=BEATS - 1, users=None, extra=(), marks=None):
+        """One page of beats, with TLAST moved or missing and headers changed on request,
+        and marks placed after the beats named in marks."""
         words = page_bits(page)
         self.add("sense", "page")
         for n in range(beats):
             header = users.get(n, user) if users else user
             self.add("sense", "b", f"{header:x}", int(n == last_at), f"{words[n % BEATS]:x}")
+            if marks and n in marks:
+                self.add("sense", "mark", marks[n])
         for header, last, data in extra:
             self.add("sense", "b", f"{header:x}", last, f"{data:x}")
 
-    def read(self, block, ptype, step, offsets, pages):
+    def read(self, block, ptype, step, offsets, pages, marks=None):
+        """One read, with marks placed in its last page."""
         for strobe, (offset, page) in enumerate(zip(offsets, pages)):
-            self.page(sense_user(block, ptype, step, strobe, offset), page)
+            last = strobe == len(offsets) - 1
+            self.page(sense_user(block, ptype, step, strobe, offset), page,
+                      marks=marks if last else None)
 
     def table_write(self, block, fields):
         self.w("TBL_BLOCK", block)
@@ -1101,7 +1107,10 @@ def scenario_mixed(stim, case, rng):
     seg.w("ERR_HIGH", 30)
     seg.w("ERR_LOW", 10)
     seg.w("ALPHA", 1)
-    blocks = [int(b) for b in rng.choice(SWEEP, size=12, replace=False)]
+    count = int(case.get("blocks", SWEEP))
+    blocks = [int(b) for b in rng.choice(count, size=min(12, count), replace=False)]
+    if case.get("edges", False):
+        blocks += edge_blocks(count)
     ident = 0
     for _ in range(case.get("reads", 24)):
         block = int(rng.choice(blocks))
@@ -1139,6 +1148,221 @@ def scenario_mixed(stim, case, rng):
     seg.finish_after()
     for block in blocks:
         seg.table_read(block, 4)
+    seg.all_registers()
+    return stim
+
+
+# Scenarios at other values of Blocks
+def edge_blocks(count):
+    """Block numbers at the edges of a table of count blocks: the last block, the first
+    one past it, the ends of the table's address range and of the next one up, the top
+    bit alone and the largest value of the 16-bit field."""
+    width = max(1, (count - 1).bit_length())
+    edges = {count - 1, count, (1 << width) - 1, 1 << width, (1 << width) + count - 1,
+             0x8000, 0xFFFF}
+    return sorted(b for b in edges if b <= 0xFFFF)
+
+
+def alias(block, count):
+    """The block that a number cut to the table's address width would reach."""
+    return block & ((1 << max(1, (count - 1).bit_length())) - 1)
+
+
+def valley_pages(rng, gap, n=7):
+    """Strobe pages whose smallest count is on gap, so the valley is that gap's midpoint."""
+    counts = [900 - 50 * k for k in range(n - 1)]
+    counts[gap] = 5
+    return pages_from_counts(rng, counts)
+
+
+def scenario_block_range(stim, case, rng):
+    """Every port and the table window at the edges of the block range, with words
+    planted in the blocks that a cut-down block number would reach."""
+    count = int(case["blocks"])
+    edges = edge_blocks(count)
+    planted = sorted({0, count - 1} | {alias(b, count) for b in edges if alias(b, count) < count})
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.w("IRQ_ENABLE", 0xF)
+    seg.w("ERR_HIGH", 2)
+    seg.w("ERR_LOW", 1)
+    seg.w("GAIN", 8)
+    enable(seg)
+    seg.wait_sweep()
+    for k, block in enumerate(planted):
+        seg.table_write(block, [field(10 + 3 * k + p, 16 * (k + 1), 1, 1, 0) for p in range(4)])
+    seg.add("axil", "mark", "planted")
+
+    # Streams on every edge
+    for thread in ("sense", "res", "ev", "lk"):
+        seg.add(thread, "wait", "planted", 2)
+    ident = 0
+    for index, block in enumerate(edges):
+        seg.read(block, index % 3, 2, DEFAULT_STEPS[2], valley_pages(rng, 5))
+        seg.read(block, (index + 1) % 3, 1, DEFAULT_STEPS[1], valley_pages(rng, 0, 3))
+        seg.res(result(block, 1, 40))
+        seg.res(result(block, 2, failed=1))
+        seg.ev(event(block, 0))
+        if block >= count:
+            seg.ev(event(block, 1))
+        for step in range(4):
+            seg.lk(lookup(block, step % 3, step, ident))
+            ident += 1
+    for thread in ("sense", "res", "ev", "lk"):
+        seg.add(thread, "mark", f"{thread}_edges")
+        seg.add("axil", "wait", f"{thread}_edges", 16)
+
+    # Table window on every edge, then the planted words again
+    seg.r("CNT_BAD")
+    seg.r("CNT_DROPS")
+    for p in range(4):
+        seg.w(f"TBL_W{p}", field(-7 - p, 99, 2, 0, 1))
+    for block in edges:
+        seg.w("TBL_BLOCK", block)
+        seg.w("TBL_CMD", 2)
+        seg.w("TBL_CMD", 1)
+        seg.r("TBL_W0")
+    # Bits above the field are dropped, so this is the last block
+    seg.w("TBL_BLOCK", 0x10000 | (count - 1))
+    seg.r("TBL_BLOCK")
+    seg.w("TBL_CMD", 1)
+    seg.r("TBL_W1")
+    for block in planted:
+        seg.table_read(block, 4)
+    seg.add("axil", "mark", "window")
+    seg.add("lk", "wait", "window", 2)
+    for block in planted:
+        for ptype in range(3):
+            seg.lk(lookup(block, ptype, 2, ident), 0)
+            ident += 1
+    seg.add("lk", "mark", "planted_looked")
+    seg.add("axil", "wait", "planted_looked", 8)
+    seg.all_registers()
+    for _ in range(case.get("pops", 12)):
+        seg.r("ALARM_HEAD")
+        seg.w("ALARM_POP", 0)
+
+    # Firmware sweep with every port offered for the first cycle after it
+    seg.w("DEF_OFS", bytes_of((21, -22, 23, -24)))
+    seg.w("TBL_BLOCK", count - 1)
+    seg.add("axil", "delay", 0)
+    seg.w("CTRL", CTRL_ENABLE | CTRL_SWEEP)
+    seg.add("axil", "mark", "sweep")
+    seg.w("TBL_CMD", 1)
+    seg.add("axil", "delay", 3)
+    for thread in ("sense", "res", "ev", "lk"):
+        seg.add(thread, "wait", "sweep", 1)
+    seg.read(count - 1, 0, 1, DEFAULT_STEPS[1], valley_pages(rng, 1, 3))
+    seg.res(result(count - 1, 1, 9), 0)
+    seg.ev(event(count - 2 if count > 1 else 0, 1), 0)
+    for _ in range(12):
+        seg.lk(lookup(count - 1, ident % 3, 2, ident), 0)
+        ident += 1
+    seg.lk(lookup(count, 0, 2, ident), 0)
+    seg.wait_sweep()
+    seg.finish_after()
+    for p in range(4):
+        seg.r(f"TBL_W{p}")
+    seg.table_read(count - 1, 3)
+    seg.table_read(0, 3)
+    seg.all_registers()
+    return stim
+
+
+def scenario_sweep_edges(stim, case, rng):
+    """One reset per DEF_OFS write around the end of the reset sweep, with every port
+    offered from reset, so each is taken in the first cycle after the sweep and the
+    lookups read the words swept last."""
+    count = int(case["blocks"])
+    last = count - 1
+    before = max(0, count - 2)
+    ident = 0
+    first = max(3, count - 6)
+    for k, at in enumerate(case.get("def_ofs_at", range(first, max(first + 1, count + 2)))):
+        seg = stim.segment(reset=1 + k % 4)
+        seg.add("rsp", "high")
+        seg.add("sense", "gaps", 100, 1, 0, 1)
+        seg.add("axil", "delay", 0)
+        seg.add("axil", "at", 0)
+        enable(seg)
+        seg.add("axil", "at", at)
+        seg.w("DEF_OFS", bytes_of((k + 1, -k - 1, 2 * k + 3, -2 * k - 5)))
+        seg.w("TBL_BLOCK", last)
+        seg.w("TBL_CMD", 1)
+        seg.w("IRQ_ENABLE", 0xF)
+        seg.r("STATUS")
+        seg.r("IRQ_STATUS")
+        for p in range(3):
+            seg.r(f"TBL_W{p}")
+        seg.read(last, 2, 1, DEFAULT_STEPS[1], valley_pages(rng, 1, 3))
+        seg.res(result(last, 0, 30), 0)
+        seg.res(result(before, 1, 12), 0)
+        seg.ev(event(before, 1), 0)
+        seg.ev(event(last, 0), 0)
+        for block in (last, before, 0, last, count):
+            seg.lk(lookup(block, ident % 3, 2, ident), 0)
+            ident += 1
+        for _ in range(14):
+            seg.lk(lookup(last, ident % 3, 1, ident), 0)
+            ident += 1
+        seg.finish_after()
+        seg.table_read(last, 3)
+        seg.table_read(before, 3)
+        seg.r("CNT_RESULTS")
+        seg.r("CNT_EVENTS")
+    return stim
+
+
+def scenario_sweep_end(stim, case, rng):
+    """Firmware sweeps started from 5 cycles before to 5 after the last beat of a soft
+    read, so that on a small table the read's valley operation enters in every slot of
+    the sweep, in its last one, and next to it, with lookups and a table read waiting for
+    the end of the sweep."""
+    count = int(case["blocks"])
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.add("sense", "pgaps", 100, 1)
+    enable(seg)
+    seg.w("IRQ_ENABLE", 0x8)
+    seg.w("GAIN", 8)
+    seg.wait_sweep()
+    seg.add("axil", "mark", "start")
+    previous = "start"
+    ident = 0
+    k = 0
+    for block in (count - 1, max(0, count - 2)):
+        for delay in case.get("delays", range(0, 11)):
+            ptype = k % 3
+            seg.w("DEF_OFS", bytes_of((k, -k, 2 * k, -2 * k)))
+            seg.w("TBL_BLOCK", block)
+            seg.add("axil", "mark", f"ready{k}")
+            for thread in ("sense", "res", "lk"):
+                seg.add(thread, "wait", f"ready{k}", 4)
+            # Beats follow without gaps, so the last one comes 5 cycles after beat 66
+            seg.read(block, ptype, 2, DEFAULT_STEPS[2], valley_pages(rng, 5), marks={66: f"near{k}"})
+            seg.add("sense", "mark", f"read{k}")
+            seg.add("res", "wait", f"near{k}", 0)
+            seg.res(result(block, ptype, 20 + k), 0)
+            seg.add("lk", "wait", f"near{k}", 0)
+            for _ in range(24):
+                seg.lk(lookup(block, ptype, 2, ident), 0)
+                ident += 1
+            seg.add("axil", "delay", 0)
+            seg.add("axil", "wait", f"near{k}", delay)
+            seg.w("CTRL", CTRL_ENABLE | CTRL_SWEEP)
+            seg.w("TBL_CMD", 1)
+            seg.add("axil", "delay", 2)
+            seg.wait_sweep()
+            seg.w("IRQ_STATUS", 0x8)
+            for p in range(3):
+                seg.r(f"TBL_W{p}")
+            for thread in ("sense", "res", "lk"):
+                seg.add(thread, "mark", f"{thread}{k}")
+                seg.add("axil", "wait", f"{thread}{k}", 12)
+            seg.table_read(block, 3)
+            k += 1
     seg.all_registers()
     return stim
 

@@ -54,10 +54,15 @@ def sources(filelist):
     return max(path.stat().st_mtime for path in files if path.is_file())
 
 
-def build(build_dir, args):
-    obj = build_dir / ("tb_track_cov" if args.coverage else "tb_track")
+def build(build_dir, args, blocks):
+    """Builds the model of one value of Blocks, in tb_track_b<N> unless it is the default."""
+    name = "tb_track_cov" if args.coverage else "tb_track"
+    if blocks != BLOCKS:
+        name += f"_b{blocks}"
+    obj = build_dir / name
     rtl = ["-F", str(Path(args.rtl).resolve())]
-    flags = BASE_FLAGS + rtl + TB_FILES + (COVERAGE_FLAGS if args.coverage else [])
+    flags = (BASE_FLAGS + rtl + TB_FILES + (COVERAGE_FLAGS if args.coverage else [])
+             + ([f"-GBlocks={blocks}"] if blocks != BLOCKS else []))
     binary = obj / "tb_track"
     stamp = obj / "flags.txt"
     if (binary.is_file() and stamp.is_file() and stamp.read_text() == " ".join(flags)
@@ -68,11 +73,19 @@ def build(build_dir, args):
         env["OBJCACHE"] = "ccache"
         env.setdefault("CCACHE_DIR", str(build_dir / "ccache"))
     command = ["verilator", "-j", str(args.jobs), *flags, "-Mdir", str(obj)]
-    code, output, seconds = run(command, args.build_timeout, build_dir / "build.log", env)
+    code, output, seconds = run(command, args.build_timeout, build_dir / f"build_{name}.log", env)
     if code != 0:
         return None, f"build {'timed out' if code is None else f'exit {code}'}: {tail(output)}"
     stamp.write_text(" ".join(flags))
     return binary, f"built in {seconds:.0f} s"
+
+
+def case_blocks(name):
+    """Blocks of a case, the default when the case file is missing or unreadable."""
+    try:
+        return int(json.loads((CASES / f"{name}.json").read_text()).get("blocks", BLOCKS))
+    except (OSError, ValueError, TypeError):
+        return BLOCKS
 
 
 def run_case(name, binary, build_dir, args):
@@ -117,7 +130,8 @@ def run_case(name, binary, build_dir, args):
     # Model check of the trace
     env = dict(os.environ)
     env["PYTHONPATH"] = os.pathsep.join(filter(None, [str(MODEL_PATH), env.get("PYTHONPATH")]))
-    command = [sys.executable, "-m", "vy_track_model.check", str(trace), "--blocks", str(BLOCKS),
+    command = [sys.executable, "-m", "vy_track_model.check", str(trace), "--blocks",
+               str(case.get("blocks", BLOCKS)),
                "--max-errors", str(args.max_errors)]
     code, output, check_seconds = run(command, args.timeout, work / "check.log", env)
     lines = [line.strip() for line in output.splitlines() if line.strip()]
@@ -152,21 +166,28 @@ def main():
 
     build_dir = Path(args.build).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
-    binary, info = build(build_dir, args)
-    print(f"build: {info}", flush=True)
+    blocks_of = {name: case_blocks(name) for name in names}
+    binaries = {}
+    for blocks in sorted(set(blocks_of.values()), reverse=True):
+        binary, info = build(build_dir, args, blocks)
+        binaries[blocks] = (binary, info)
+        print(f"build Blocks={blocks}: {info}", flush=True)
 
     start = time.monotonic()
     results = {}
-    if binary is None:
-        results = {name: (False, info) for name in names}
-    else:
-        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {name: pool.submit(run_case, name, binary, build_dir, args) for name in names}
-            for name in names:
-                try:
-                    results[name] = futures[name].result()
-                except Exception as error:  # a runner crash fails the case
-                    results[name] = (False, f"runner error: {type(error).__name__}: {error}")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for name in names:
+            binary, info = binaries[blocks_of[name]]
+            if binary is None:
+                results[name] = (False, info)
+            else:
+                futures[name] = pool.submit(run_case, name, binary, build_dir, args)
+        for name, future in futures.items():
+            try:
+                results[name] = future.result()
+            except Exception as error:  # a runner crash fails the case
+                results[name] = (False, f"runner error: {type(error).__name__}: {error}")
 
     passed = failed = 0
     known = []
@@ -186,7 +207,7 @@ def main():
     totals = {}
     for name in names:
         log = build_dir / "cases" / name / "sim.log"
-        if binary is None or not log.is_file():
+        if binaries[blocks_of[name]][0] is None or not log.is_file():
             continue
         for line in log.read_text(errors="replace").splitlines():
             words = line.split()
@@ -201,7 +222,7 @@ def main():
             (build_dir / "coverage" / "cover_points.txt").write_text(
                 "".join(f"{point} {count}\n" for point, count in sorted(totals.items())))
 
-    if args.coverage and binary is not None and shutil.which("verilator_coverage"):
+    if args.coverage and shutil.which("verilator_coverage"):
         data = sorted(str(path) for path in (build_dir / "coverage").glob("*.dat"))
         if data:
             merged = build_dir / "coverage" / "merged.info"

@@ -1,7 +1,10 @@
 // Top-level testbench of vy_track: replays one stimulus file and writes its trace.
-module tb_track;
+module tb_track
   import vy_track_pkg::*;
   import vy_tb_pkg::*;
+#(
+    parameter int unsigned Blocks = 2048
+);
 
   localparam realtime HalfPeriod = 1.1765ns;
   localparam int unsigned SenseW = SenseHdrW + 1 + AxisW;
@@ -54,7 +57,9 @@ module tb_track;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  vy_track u_dut (
+  vy_track #(
+      .Blocks(Blocks)
+  ) u_dut (
       .clk_i                (clk),
       .rst_ni               (rst_n),
       .s_axis_sense_tvalid_i(sense_tvalid),
