@@ -40,6 +40,15 @@ ready low in reset), and these are the only checks inside the testbench. A cycle
 watchdog set by the stimulus ends a hung run with a failure and without ``END`` in
 the trace.
 
+A case that sets ``junk`` drives random junk on every input that the interface leaves
+unused. ``tb_track`` then puts a new random value on every payload whose valid is low,
+in every cycle and on every stream and AXI4-Lite channel, and random bits in WSTRB, in
+the two ignored address bits and in the step field of a result. The junk under a valid
+is held until the transfer. The generator adds random bits to every register write
+where the register table lists no field. Verilator has no X, and ``--x-assign unique``
+gives each explicit X one random value for the whole run, so the testbench draws the
+junk itself.
+
 Trace
 ~~~~~
 
@@ -179,6 +188,10 @@ case                          scenario        aim
                                               out-of-range results, events and lookups
 ``mixed_tlc``, ``mixed_qlc``  mixed           random reads with any offsets and counts,
                                               random register traffic
+``junk_mixed_tlc``            mixed           the same, longer, with junk on the unused
+                                              inputs
+``junk_mixed_b64``            mixed           the same on 64 blocks at QLC, with the
+                                              edge blocks below among the random ones
 ``block_range_b64``,          block_range     every port and the table window on the
 ``block_range_b5``                            edge blocks, words planted in the blocks
                                               that a block number cut to the address
@@ -274,6 +287,7 @@ alarm_overflow_read             ``CNT_ALARM_OVF`` reads non-zero
 alarm_queue_full_read           ``ALARM_LEVEL`` reads 16
 drop_count_read                 ``CNT_DROPS`` reads non-zero
 irq_rise                        ``irq_o`` rises
+junk_on_idle_inputs             a payload whose valid is low changes under junk
 ==============================  ===================================================
 
 Faults found
@@ -295,7 +309,7 @@ excess bit errors, soft reads to converge) are not measured here. The
 ``channel_drift_tlc`` case feeds drifting pages and checks the arithmetic, and its
 strobe offsets follow the stimulus' own estimate instead of the tracker's lookups, so
 it is not a closed loop. ``Blocks`` is run at 2,048, 64 and 5 only, so a table of
-one block, whose address is still one bit wide, is not run. No case drives X or Z on
-an input. The testbench
-has no internal probes, so coverage of the RTL's own states comes only from Verilator
-line coverage with ``--coverage``.
+one block, whose address is still one bit wide, is not run. No case drives Z, and the
+junk is two-state, so an X that an RTL path would spread is not seen. The testbench has
+no internal probes, so coverage of the RTL's own states comes only from Verilator line
+coverage with ``--coverage``.

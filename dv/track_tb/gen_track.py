@@ -28,6 +28,16 @@ REG = {
     "CNT_ALARM_OVF": 0x098, "CNT_BAD": 0x09C,
 }
 READABLE = [name for name in REG if name not in ("TBL_CMD", "ALARM_POP")]
+# Bits that a write uses, from the register table. Every other bit of a write, and every
+# bit of a write to a read-only or unmapped address, is unused.
+WRITE_USED = {
+    "CTRL": 0x103, "IRQ_STATUS": 0xF, "IRQ_ENABLE": 0xF, "GAIN": 0xF, "ALPHA": 0x7,
+    "ERR_HIGH": 0xFFF, "ERR_LOW": 0xFFF, "OFS_LIMIT": 0xFFFF, "DEF_OFS": 0xFFFFFFFF,
+    "OFS_STEP0": 0xFF, "OFS_STEP1": 0xFFFFFF, "OFS_STEP2_LO": 0xFFFFFFFF,
+    "OFS_STEP2_HI": 0xFFFFFF, "TBL_BLOCK": 0xFFFF, "TBL_CMD": 0x3, "TBL_W0": 0xFFFFFFF,
+    "TBL_W1": 0xFFFFFFF, "TBL_W2": 0xFFFFFFF, "TBL_W3": 0xFFFFFFF,
+}
+WRITE_USED_AT = {REG[name]: mask for name, mask in WRITE_USED.items()}
 CTRL_ENABLE = 1
 CTRL_QLC = 2
 CTRL_SWEEP = 0x100
@@ -102,10 +112,11 @@ def valley(offsets, counts):
 
 
 class Segment:
-    def __init__(self, reset=4, drain=64):
+    def __init__(self, reset=4, drain=64, junk=None):
         self.head = f"segment {reset} {drain}"
         self.lines = {name: [] for name in ("sense", "res", "ev", "lk", "rsp", "axil")}
         self.cut = None
+        self.junk = junk
 
     def add(self, thread, *words):
         self.lines[thread].append(" ".join(str(w) for w in words))
@@ -118,9 +129,16 @@ class Segment:
             out.extend(f"{thread} {line}" for line in lines)
         return out
 
+    def junk_bits(self, addr, value):
+        """The write data with random bits where the register does not use them."""
+        if self.junk is None:
+            return value & 0xFFFFFFFF
+        unused = ~WRITE_USED_AT.get(addr & 0xFFC, 0) & 0xFFFFFFFF
+        return (value & ~unused | int(self.junk.integers(0, 1 << 32)) & unused) & 0xFFFFFFFF
+
     # Threads
     def w(self, name, value):
-        self.add("axil", "w", f"{REG[name]:x}", f"{value & 0xFFFFFFFF:x}")
+        self.add("axil", "w", f"{REG[name]:x}", f"{self.junk_bits(REG[name], value):x}")
 
     def r(self, name):
         self.add("axil", "r", f"{REG[name]:x}")
@@ -129,7 +147,7 @@ class Segment:
         self.add("axil", "r", f"{addr:x}")
 
     def w_addr(self, addr, value):
-        self.add("axil", "w", f"{addr:x}", f"{value & 0xFFFFFFFF:x}")
+        self.add("axil", "w", f"{addr:x}", f"{self.junk_bits(addr, value):x}")
 
     def wait_sweep(self):
         self.add("axil", "poll", f"{REG['STATUS']:x}", "1", "0", 2000)
@@ -188,18 +206,22 @@ class Segment:
 
 
 class Stimulus:
-    def __init__(self, seed, watchdog):
+    def __init__(self, seed, watchdog, junk=False):
         self.seed = seed
         self.watchdog = watchdog
         self.segments = []
+        # Own generator for the junk, so that the rest of a case stays as it was
+        self.junk = np.random.default_rng(seed + 1) if junk else None
 
     def segment(self, reset=4, drain=64):
-        seg = Segment(reset, drain)
+        seg = Segment(reset, drain, self.junk)
         self.segments.append(seg)
         return seg
 
     def write(self, path):
         lines = [f"seed {self.seed}", f"watchdog {self.watchdog}"]
+        if self.junk is not None:
+            lines.append("junk 1")
         for seg in self.segments:
             lines.extend(seg.text())
         Path(path).write_text("\n".join(lines) + "\n")
@@ -1379,7 +1401,7 @@ def main():
     if case.get("scenario") not in SCENARIOS:
         sys.exit(f"unknown scenario {case.get('scenario')!r}")
     rng = np.random.default_rng(int(case["seed"]))
-    stim = Stimulus(int(case["seed"]), int(case.get("watchdog", 400000)))
+    stim = Stimulus(int(case["seed"]), int(case.get("watchdog", 400000)), bool(case.get("junk", False)))
     SCENARIOS[case["scenario"]](stim, case, rng)
     stim.write(args.out)
 

@@ -49,6 +49,16 @@ module tb_track
   logic [          1:0] axil_rresp;
   logic                 irq;
 
+  // Inputs as the block sees them, with junk where the port leaves them unused
+  logic [   SenseW-1:0] dut_sense;
+  logic [  ResultW-1:0] dut_res;
+  logic [   EventW-1:0] dut_ev;
+  logic [   LkReqW-1:0] dut_lk_req;
+  logic [   AxilAw-1:0] dut_awaddr;
+  logic [   AxilDw-1:0] dut_wdata;
+  logic [          3:0] dut_wstrb;
+  logic [   AxilAw-1:0] dut_araddr;
+
   logic                 trace_finish = 1'b0;
   logic                 trace_done;
 
@@ -64,40 +74,119 @@ module tb_track
       .rst_ni               (rst_n),
       .s_axis_sense_tvalid_i(sense_tvalid),
       .s_axis_sense_tready_o(sense_tready),
-      .s_axis_sense_tdata_i (sense_tdata),
-      .s_axis_sense_tlast_i (sense_tlast),
-      .s_axis_sense_tuser_i (sense_tuser),
+      .s_axis_sense_tdata_i (dut_sense[AxisW-1:0]),
+      .s_axis_sense_tlast_i (dut_sense[AxisW]),
+      .s_axis_sense_tuser_i (dut_sense[SenseW-1-:SenseHdrW]),
       .res_valid_i          (res_valid),
       .res_ready_o          (res_ready),
-      .res_i                (res),
+      .res_i                (dut_res),
       .ev_valid_i           (ev_valid),
       .ev_ready_o           (ev_ready),
-      .ev_i                 (ev),
+      .ev_i                 (dut_ev),
       .lk_req_valid_i       (lk_req_valid),
       .lk_req_ready_o       (lk_req_ready),
-      .lk_req_i             (lk_req),
+      .lk_req_i             (dut_lk_req),
       .lk_rsp_valid_o       (lk_rsp_valid),
       .lk_rsp_ready_i       (lk_rsp_ready),
       .lk_rsp_o             (lk_rsp),
       .s_axil_awvalid_i     (axil_awvalid),
       .s_axil_awready_o     (axil_awready),
-      .s_axil_awaddr_i      (axil_awaddr),
+      .s_axil_awaddr_i      (dut_awaddr),
       .s_axil_wvalid_i      (axil_wvalid),
       .s_axil_wready_o      (axil_wready),
-      .s_axil_wdata_i       (axil_wdata),
-      .s_axil_wstrb_i       (axil_wstrb),
+      .s_axil_wdata_i       (dut_wdata),
+      .s_axil_wstrb_i       (dut_wstrb),
       .s_axil_bvalid_o      (axil_bvalid),
       .s_axil_bready_i      (axil_bready),
       .s_axil_bresp_o       (axil_bresp),
       .s_axil_arvalid_i     (axil_arvalid),
       .s_axil_arready_o     (axil_arready),
-      .s_axil_araddr_i      (axil_araddr),
+      .s_axil_araddr_i      (dut_araddr),
       .s_axil_rvalid_o      (axil_rvalid),
       .s_axil_rready_i      (axil_rready),
       .s_axil_rdata_o       (axil_rdata),
       .s_axil_rresp_o       (axil_rresp),
       .irq_o                (irq)
   );
+
+  // Junk on unused inputs
+  //
+  // With junk set by the stimulus, every payload whose valid is low takes a new random
+  // value each cycle, as do WSTRB, the two ignored address bits and the step field of a
+  // result. The junk under a valid is held until the transfer, as AXI asks.
+  localparam int unsigned ResStepLsb = 18;
+  localparam int unsigned ResStepW = 2;
+  localparam int unsigned JunkWords = (SenseW + 31) / 32;
+
+  int unsigned               junk = 0;
+  int unsigned               junk_rng = 1;
+  logic        [ SenseW-1:0] sense_junk;
+  logic        [ResultW-1:0] res_junk;
+  logic        [ EventW-1:0] ev_junk;
+  logic        [ LkReqW-1:0] lk_req_junk;
+  logic        [ AxilAw-1:0] awaddr_junk;
+  logic        [ AxilDw-1:0] wdata_junk;
+  logic        [        3:0] wstrb_junk;
+  logic        [ AxilAw-1:0] araddr_junk;
+
+  function automatic logic [32*JunkWords-1:0] noise();
+    logic [32*JunkWords-1:0] value;
+    for (int unsigned i = 0; i < JunkWords; i++) value[32*i+:32] = rnd(junk_rng);
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!(sense_tvalid && !sense_tready)) sense_junk <= SenseW'(noise());
+    if (!(res_valid && !res_ready)) res_junk <= ResultW'(noise());
+    if (!(ev_valid && !ev_ready)) ev_junk <= EventW'(noise());
+    if (!(lk_req_valid && !lk_req_ready)) lk_req_junk <= LkReqW'(noise());
+    if (!(axil_awvalid && !axil_awready)) awaddr_junk <= AxilAw'(noise());
+    if (!(axil_wvalid && !axil_wready)) begin
+      wdata_junk <= AxilDw'(noise());
+      wstrb_junk <= 4'(noise());
+    end
+    if (!(axil_arvalid && !axil_arready)) araddr_junk <= AxilAw'(noise());
+  end
+
+  // Cycles in which an idle payload changed under junk, reported as a cover point
+  longint junk_changes = 0;
+  logic [SenseW-1:0] idle_sense_q;
+  logic [ResultW-1:0] idle_res_q;
+  logic [AxilDw-1:0] idle_wdata_q;
+
+  always @(posedge clk) begin
+    if (junk != 0 && ((!sense_tvalid && dut_sense != idle_sense_q) ||
+                      (!res_valid && dut_res != idle_res_q) ||
+                      (!axil_wvalid && dut_wdata != idle_wdata_q)))
+      junk_changes++;
+    idle_sense_q <= dut_sense;
+    idle_res_q   <= dut_res;
+    idle_wdata_q <= dut_wdata;
+  end
+
+  always_comb begin
+    dut_sense  = {sense_tuser, sense_tlast, sense_tdata};
+    dut_res    = res;
+    dut_ev     = ev;
+    dut_lk_req = lk_req;
+    dut_awaddr = axil_awaddr;
+    dut_wdata  = axil_wdata;
+    dut_wstrb  = axil_wstrb;
+    dut_araddr = axil_araddr;
+    if (junk != 0) begin
+      if (!sense_tvalid) dut_sense = sense_junk;
+      if (!res_valid) dut_res = res_junk;
+      else dut_res[ResStepLsb+:ResStepW] = res_junk[ResStepLsb+:ResStepW];
+      if (!ev_valid) dut_ev = ev_junk;
+      if (!lk_req_valid) dut_lk_req = lk_req_junk;
+      if (!axil_awvalid) dut_awaddr = awaddr_junk;
+      else dut_awaddr[1:0] = awaddr_junk[1:0];
+      if (!axil_wvalid) dut_wdata = wdata_junk;
+      dut_wstrb = wstrb_junk;
+      if (!axil_arvalid) dut_araddr = araddr_junk;
+      else dut_araddr[1:0] = araddr_junk[1:0];
+    end
+  end
 
   // Bus functional models
   vy_track_src #(
@@ -185,34 +274,34 @@ module tb_track
       .rst_ni        (rst_n),
       .sense_tvalid_i(sense_tvalid),
       .sense_tready_i(sense_tready),
-      .sense_tdata_i (sense_tdata),
-      .sense_tlast_i (sense_tlast),
-      .sense_tuser_i (sense_tuser),
+      .sense_tdata_i (dut_sense[AxisW-1:0]),
+      .sense_tlast_i (dut_sense[AxisW]),
+      .sense_tuser_i (dut_sense[SenseW-1-:SenseHdrW]),
       .res_valid_i   (res_valid),
       .res_ready_i   (res_ready),
-      .res_i         (res),
+      .res_i         (dut_res),
       .ev_valid_i    (ev_valid),
       .ev_ready_i    (ev_ready),
-      .ev_i          (ev),
+      .ev_i          (dut_ev),
       .lk_req_valid_i(lk_req_valid),
       .lk_req_ready_i(lk_req_ready),
-      .lk_req_i      (lk_req),
+      .lk_req_i      (dut_lk_req),
       .lk_rsp_valid_i(lk_rsp_valid),
       .lk_rsp_ready_i(lk_rsp_ready),
       .lk_rsp_i      (lk_rsp),
       .awvalid_i     (axil_awvalid),
       .awready_i     (axil_awready),
-      .awaddr_i      (axil_awaddr),
+      .awaddr_i      (dut_awaddr),
       .wvalid_i      (axil_wvalid),
       .wready_i      (axil_wready),
-      .wdata_i       (axil_wdata),
-      .wstrb_i       (axil_wstrb),
+      .wdata_i       (dut_wdata),
+      .wstrb_i       (dut_wstrb),
       .bvalid_i      (axil_bvalid),
       .bready_i      (axil_bready),
       .bresp_i       (axil_bresp),
       .arvalid_i     (axil_arvalid),
       .arready_i     (axil_arready),
-      .araddr_i      (axil_araddr),
+      .araddr_i      (dut_araddr),
       .rvalid_i      (axil_rvalid),
       .rready_i      (axil_rready),
       .rdata_i       (axil_rdata),
@@ -227,29 +316,29 @@ module tb_track
       .rst_ni        (rst_n),
       .sense_tvalid_i(sense_tvalid),
       .sense_tready_i(sense_tready),
-      .sense_tlast_i (sense_tlast),
-      .sense_tuser_i (sense_tuser),
+      .sense_tlast_i (dut_sense[AxisW]),
+      .sense_tuser_i (dut_sense[SenseW-1-:SenseHdrW]),
       .res_valid_i   (res_valid),
       .res_ready_i   (res_ready),
-      .res_i         (res),
+      .res_i         (dut_res),
       .ev_valid_i    (ev_valid),
       .ev_ready_i    (ev_ready),
-      .ev_i          (ev),
+      .ev_i          (dut_ev),
       .lk_req_valid_i(lk_req_valid),
       .lk_req_ready_i(lk_req_ready),
-      .lk_req_i      (lk_req),
+      .lk_req_i      (dut_lk_req),
       .lk_rsp_valid_i(lk_rsp_valid),
       .lk_rsp_ready_i(lk_rsp_ready),
       .lk_rsp_i      (lk_rsp),
       .awvalid_i     (axil_awvalid),
       .awready_i     (axil_awready),
-      .awaddr_i      (axil_awaddr),
+      .awaddr_i      (dut_awaddr),
       .wvalid_i      (axil_wvalid),
       .wready_i      (axil_wready),
-      .wdata_i       (axil_wdata),
+      .wdata_i       (dut_wdata),
       .arvalid_i     (axil_arvalid),
       .arready_i     (axil_arready),
-      .araddr_i      (axil_araddr),
+      .araddr_i      (dut_araddr),
       .rvalid_i      (axil_rvalid),
       .rready_i      (axil_rready),
       .rdata_i       (axil_rdata),
@@ -301,6 +390,7 @@ module tb_track
       case (thread)
         "seed": void'($sscanf(rest, "%d", seed));
         "watchdog": void'($sscanf(rest, "%d", watchdog));
+        "junk": void'($sscanf(rest, "%d", junk));
         "segment": begin
           current = new();
           void'($sscanf(rest, "%d %d", current.reset_cycles, current.drain));
@@ -622,6 +712,7 @@ module tb_track
     u_lk.seed(seed);
     u_rsp.seed(seed);
     u_axil.seed(seed);
+    junk_rng = seed_for(seed, 8);
     u_trace.open(trace);
 
     foreach (segments[i]) run_segment(segments[i]);
@@ -630,6 +721,7 @@ module tb_track
     wait (trace_done);
     #1ps;
     u_cover.report();
+    $display("COVER junk_on_idle_inputs %0d", junk_changes);
     if (errors != 0) $fatal(1, "%0d testbench errors", errors);
     $display("DONE %0d samples, %0d trace lines", u_trace.n, u_trace.lines);
     $finish;
