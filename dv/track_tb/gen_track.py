@@ -28,6 +28,16 @@ REG = {
     "CNT_ALARM_OVF": 0x098, "CNT_BAD": 0x09C,
 }
 READABLE = [name for name in REG if name not in ("TBL_CMD", "ALARM_POP")]
+# Bits that a write uses, from the register table. Every other bit of a write, and every
+# bit of a write to a read-only or unmapped address, is unused.
+WRITE_USED = {
+    "CTRL": 0x103, "IRQ_STATUS": 0xF, "IRQ_ENABLE": 0xF, "GAIN": 0xF, "ALPHA": 0x7,
+    "ERR_HIGH": 0xFFF, "ERR_LOW": 0xFFF, "OFS_LIMIT": 0xFFFF, "DEF_OFS": 0xFFFFFFFF,
+    "OFS_STEP0": 0xFF, "OFS_STEP1": 0xFFFFFF, "OFS_STEP2_LO": 0xFFFFFFFF,
+    "OFS_STEP2_HI": 0xFFFFFF, "TBL_BLOCK": 0xFFFF, "TBL_CMD": 0x3, "TBL_W0": 0xFFFFFFF,
+    "TBL_W1": 0xFFFFFFF, "TBL_W2": 0xFFFFFFF, "TBL_W3": 0xFFFFFFF,
+}
+WRITE_USED_AT = {REG[name]: mask for name, mask in WRITE_USED.items()}
 CTRL_ENABLE = 1
 CTRL_QLC = 2
 CTRL_SWEEP = 0x100
@@ -102,10 +112,11 @@ def valley(offsets, counts):
 
 
 class Segment:
-    def __init__(self, reset=4, drain=64):
+    def __init__(self, reset=4, drain=64, junk=None):
         self.head = f"segment {reset} {drain}"
         self.lines = {name: [] for name in ("sense", "res", "ev", "lk", "rsp", "axil")}
         self.cut = None
+        self.junk = junk
 
     def add(self, thread, *words):
         self.lines[thread].append(" ".join(str(w) for w in words))
@@ -118,9 +129,16 @@ class Segment:
             out.extend(f"{thread} {line}" for line in lines)
         return out
 
+    def junk_bits(self, addr, value):
+        """The write data with random bits where the register does not use them."""
+        if self.junk is None:
+            return value & 0xFFFFFFFF
+        unused = ~WRITE_USED_AT.get(addr & 0xFFC, 0) & 0xFFFFFFFF
+        return (value & ~unused | int(self.junk.integers(0, 1 << 32)) & unused) & 0xFFFFFFFF
+
     # Threads
     def w(self, name, value):
-        self.add("axil", "w", f"{REG[name]:x}", f"{value & 0xFFFFFFFF:x}")
+        self.add("axil", "w", f"{REG[name]:x}", f"{self.junk_bits(REG[name], value):x}")
 
     def r(self, name):
         self.add("axil", "r", f"{REG[name]:x}")
@@ -129,7 +147,7 @@ class Segment:
         self.add("axil", "r", f"{addr:x}")
 
     def w_addr(self, addr, value):
-        self.add("axil", "w", f"{addr:x}", f"{value & 0xFFFFFFFF:x}")
+        self.add("axil", "w", f"{addr:x}", f"{self.junk_bits(addr, value):x}")
 
     def wait_sweep(self):
         self.add("axil", "poll", f"{REG['STATUS']:x}", "1", "0", 2000)
@@ -143,19 +161,25 @@ class Segment:
     def lk(self, value, gap=None):
         self.add("lk", "s", f"{value:x}", *(() if gap is None else (gap,)))
 
-    def page(self, user, page, beats=BEATS, last_at=BEATS - 1, users=None, extra=()):
-        """One page of beats, with TLAST moved or missing and headers changed on request."""
+    def page(self, user, page, beats=BEATS, last_at=BEATS - 1, users=None, extra=(), marks=None):
+        """One page of beats, with TLAST moved or missing and headers changed on request,
+        and marks placed after the beats named in marks."""
         words = page_bits(page)
         self.add("sense", "page")
         for n in range(beats):
             header = users.get(n, user) if users else user
             self.add("sense", "b", f"{header:x}", int(n == last_at), f"{words[n % BEATS]:x}")
+            if marks and n in marks:
+                self.add("sense", "mark", marks[n])
         for header, last, data in extra:
             self.add("sense", "b", f"{header:x}", last, f"{data:x}")
 
-    def read(self, block, ptype, step, offsets, pages):
+    def read(self, block, ptype, step, offsets, pages, marks=None):
+        """One read, with marks placed in its last page."""
         for strobe, (offset, page) in enumerate(zip(offsets, pages)):
-            self.page(sense_user(block, ptype, step, strobe, offset), page)
+            last = strobe == len(offsets) - 1
+            self.page(sense_user(block, ptype, step, strobe, offset), page,
+                      marks=marks if last else None)
 
     def table_write(self, block, fields):
         self.w("TBL_BLOCK", block)
@@ -182,18 +206,22 @@ class Segment:
 
 
 class Stimulus:
-    def __init__(self, seed, watchdog):
+    def __init__(self, seed, watchdog, junk=False):
         self.seed = seed
         self.watchdog = watchdog
         self.segments = []
+        # Own generator for the junk, so that the rest of a case stays as it was
+        self.junk = np.random.default_rng(seed + 1) if junk else None
 
     def segment(self, reset=4, drain=64):
-        seg = Segment(reset, drain)
+        seg = Segment(reset, drain, self.junk)
         self.segments.append(seg)
         return seg
 
     def write(self, path):
         lines = [f"seed {self.seed}", f"watchdog {self.watchdog}"]
+        if self.junk is not None:
+            lines.append("junk 1")
         for seg in self.segments:
             lines.extend(seg.text())
         Path(path).write_text("\n".join(lines) + "\n")
@@ -1101,7 +1129,10 @@ def scenario_mixed(stim, case, rng):
     seg.w("ERR_HIGH", 30)
     seg.w("ERR_LOW", 10)
     seg.w("ALPHA", 1)
-    blocks = [int(b) for b in rng.choice(SWEEP, size=12, replace=False)]
+    count = int(case.get("blocks", SWEEP))
+    blocks = [int(b) for b in rng.choice(count, size=min(12, count), replace=False)]
+    if case.get("edges", False):
+        blocks += edge_blocks(count)
     ident = 0
     for _ in range(case.get("reads", 24)):
         block = int(rng.choice(blocks))
@@ -1143,6 +1174,221 @@ def scenario_mixed(stim, case, rng):
     return stim
 
 
+# Scenarios at other values of Blocks
+def edge_blocks(count):
+    """Block numbers at the edges of a table of count blocks: the last block, the first
+    one past it, the ends of the table's address range and of the next one up, the top
+    bit alone and the largest value of the 16-bit field."""
+    width = max(1, (count - 1).bit_length())
+    edges = {count - 1, count, (1 << width) - 1, 1 << width, (1 << width) + count - 1,
+             0x8000, 0xFFFF}
+    return sorted(b for b in edges if b <= 0xFFFF)
+
+
+def alias(block, count):
+    """The block that a number cut to the table's address width would reach."""
+    return block & ((1 << max(1, (count - 1).bit_length())) - 1)
+
+
+def valley_pages(rng, gap, n=7):
+    """Strobe pages whose smallest count is on gap, so the valley is that gap's midpoint."""
+    counts = [900 - 50 * k for k in range(n - 1)]
+    counts[gap] = 5
+    return pages_from_counts(rng, counts)
+
+
+def scenario_block_range(stim, case, rng):
+    """Every port and the table window at the edges of the block range, with words
+    planted in the blocks that a cut-down block number would reach."""
+    count = int(case["blocks"])
+    edges = edge_blocks(count)
+    planted = sorted({0, count - 1} | {alias(b, count) for b in edges if alias(b, count) < count})
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.w("IRQ_ENABLE", 0xF)
+    seg.w("ERR_HIGH", 2)
+    seg.w("ERR_LOW", 1)
+    seg.w("GAIN", 8)
+    enable(seg)
+    seg.wait_sweep()
+    for k, block in enumerate(planted):
+        seg.table_write(block, [field(10 + 3 * k + p, 16 * (k + 1), 1, 1, 0) for p in range(4)])
+    seg.add("axil", "mark", "planted")
+
+    # Streams on every edge
+    for thread in ("sense", "res", "ev", "lk"):
+        seg.add(thread, "wait", "planted", 2)
+    ident = 0
+    for index, block in enumerate(edges):
+        seg.read(block, index % 3, 2, DEFAULT_STEPS[2], valley_pages(rng, 5))
+        seg.read(block, (index + 1) % 3, 1, DEFAULT_STEPS[1], valley_pages(rng, 0, 3))
+        seg.res(result(block, 1, 40))
+        seg.res(result(block, 2, failed=1))
+        seg.ev(event(block, 0))
+        if block >= count:
+            seg.ev(event(block, 1))
+        for step in range(4):
+            seg.lk(lookup(block, step % 3, step, ident))
+            ident += 1
+    for thread in ("sense", "res", "ev", "lk"):
+        seg.add(thread, "mark", f"{thread}_edges")
+        seg.add("axil", "wait", f"{thread}_edges", 16)
+
+    # Table window on every edge, then the planted words again
+    seg.r("CNT_BAD")
+    seg.r("CNT_DROPS")
+    for p in range(4):
+        seg.w(f"TBL_W{p}", field(-7 - p, 99, 2, 0, 1))
+    for block in edges:
+        seg.w("TBL_BLOCK", block)
+        seg.w("TBL_CMD", 2)
+        seg.w("TBL_CMD", 1)
+        seg.r("TBL_W0")
+    # Bits above the field are dropped, so this is the last block
+    seg.w("TBL_BLOCK", 0x10000 | (count - 1))
+    seg.r("TBL_BLOCK")
+    seg.w("TBL_CMD", 1)
+    seg.r("TBL_W1")
+    for block in planted:
+        seg.table_read(block, 4)
+    seg.add("axil", "mark", "window")
+    seg.add("lk", "wait", "window", 2)
+    for block in planted:
+        for ptype in range(3):
+            seg.lk(lookup(block, ptype, 2, ident), 0)
+            ident += 1
+    seg.add("lk", "mark", "planted_looked")
+    seg.add("axil", "wait", "planted_looked", 8)
+    seg.all_registers()
+    for _ in range(case.get("pops", 12)):
+        seg.r("ALARM_HEAD")
+        seg.w("ALARM_POP", 0)
+
+    # Firmware sweep with every port offered for the first cycle after it
+    seg.w("DEF_OFS", bytes_of((21, -22, 23, -24)))
+    seg.w("TBL_BLOCK", count - 1)
+    seg.add("axil", "delay", 0)
+    seg.w("CTRL", CTRL_ENABLE | CTRL_SWEEP)
+    seg.add("axil", "mark", "sweep")
+    seg.w("TBL_CMD", 1)
+    seg.add("axil", "delay", 3)
+    for thread in ("sense", "res", "ev", "lk"):
+        seg.add(thread, "wait", "sweep", 1)
+    seg.read(count - 1, 0, 1, DEFAULT_STEPS[1], valley_pages(rng, 1, 3))
+    seg.res(result(count - 1, 1, 9), 0)
+    seg.ev(event(count - 2 if count > 1 else 0, 1), 0)
+    for _ in range(12):
+        seg.lk(lookup(count - 1, ident % 3, 2, ident), 0)
+        ident += 1
+    seg.lk(lookup(count, 0, 2, ident), 0)
+    seg.wait_sweep()
+    seg.finish_after()
+    for p in range(4):
+        seg.r(f"TBL_W{p}")
+    seg.table_read(count - 1, 3)
+    seg.table_read(0, 3)
+    seg.all_registers()
+    return stim
+
+
+def scenario_sweep_edges(stim, case, rng):
+    """One reset per DEF_OFS write around the end of the reset sweep, with every port
+    offered from reset, so each is taken in the first cycle after the sweep and the
+    lookups read the words swept last."""
+    count = int(case["blocks"])
+    last = count - 1
+    before = max(0, count - 2)
+    ident = 0
+    first = max(3, count - 6)
+    for k, at in enumerate(case.get("def_ofs_at", range(first, max(first + 1, count + 2)))):
+        seg = stim.segment(reset=1 + k % 4)
+        seg.add("rsp", "high")
+        seg.add("sense", "gaps", 100, 1, 0, 1)
+        seg.add("axil", "delay", 0)
+        seg.add("axil", "at", 0)
+        enable(seg)
+        seg.add("axil", "at", at)
+        seg.w("DEF_OFS", bytes_of((k + 1, -k - 1, 2 * k + 3, -2 * k - 5)))
+        seg.w("TBL_BLOCK", last)
+        seg.w("TBL_CMD", 1)
+        seg.w("IRQ_ENABLE", 0xF)
+        seg.r("STATUS")
+        seg.r("IRQ_STATUS")
+        for p in range(3):
+            seg.r(f"TBL_W{p}")
+        seg.read(last, 2, 1, DEFAULT_STEPS[1], valley_pages(rng, 1, 3))
+        seg.res(result(last, 0, 30), 0)
+        seg.res(result(before, 1, 12), 0)
+        seg.ev(event(before, 1), 0)
+        seg.ev(event(last, 0), 0)
+        for block in (last, before, 0, last, count):
+            seg.lk(lookup(block, ident % 3, 2, ident), 0)
+            ident += 1
+        for _ in range(14):
+            seg.lk(lookup(last, ident % 3, 1, ident), 0)
+            ident += 1
+        seg.finish_after()
+        seg.table_read(last, 3)
+        seg.table_read(before, 3)
+        seg.r("CNT_RESULTS")
+        seg.r("CNT_EVENTS")
+    return stim
+
+
+def scenario_sweep_end(stim, case, rng):
+    """Firmware sweeps started from 5 cycles before to 5 after the last beat of a soft
+    read, so that on a small table the read's valley operation enters in every slot of
+    the sweep, in its last one, and next to it, with lookups and a table read waiting for
+    the end of the sweep."""
+    count = int(case["blocks"])
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.add("sense", "pgaps", 100, 1)
+    enable(seg)
+    seg.w("IRQ_ENABLE", 0x8)
+    seg.w("GAIN", 8)
+    seg.wait_sweep()
+    seg.add("axil", "mark", "start")
+    previous = "start"
+    ident = 0
+    k = 0
+    for block in (count - 1, max(0, count - 2)):
+        for delay in case.get("delays", range(0, 11)):
+            ptype = k % 3
+            seg.w("DEF_OFS", bytes_of((k, -k, 2 * k, -2 * k)))
+            seg.w("TBL_BLOCK", block)
+            seg.add("axil", "mark", f"ready{k}")
+            for thread in ("sense", "res", "lk"):
+                seg.add(thread, "wait", f"ready{k}", 4)
+            # Beats follow without gaps, so the last one comes 5 cycles after beat 66
+            seg.read(block, ptype, 2, DEFAULT_STEPS[2], valley_pages(rng, 5), marks={66: f"near{k}"})
+            seg.add("sense", "mark", f"read{k}")
+            seg.add("res", "wait", f"near{k}", 0)
+            seg.res(result(block, ptype, 20 + k), 0)
+            seg.add("lk", "wait", f"near{k}", 0)
+            for _ in range(24):
+                seg.lk(lookup(block, ptype, 2, ident), 0)
+                ident += 1
+            seg.add("axil", "delay", 0)
+            seg.add("axil", "wait", f"near{k}", delay)
+            seg.w("CTRL", CTRL_ENABLE | CTRL_SWEEP)
+            seg.w("TBL_CMD", 1)
+            seg.add("axil", "delay", 2)
+            seg.wait_sweep()
+            seg.w("IRQ_STATUS", 0x8)
+            for p in range(3):
+                seg.r(f"TBL_W{p}")
+            for thread in ("sense", "res", "lk"):
+                seg.add(thread, "mark", f"{thread}{k}")
+                seg.add("axil", "wait", f"{thread}{k}", 12)
+            seg.table_read(block, 3)
+            k += 1
+    seg.all_registers()
+    return stim
+
+
 SCENARIOS = {name[len("scenario_"):]: fn for name, fn in globals().items() if name.startswith("scenario_")}
 
 
@@ -1155,7 +1401,7 @@ def main():
     if case.get("scenario") not in SCENARIOS:
         sys.exit(f"unknown scenario {case.get('scenario')!r}")
     rng = np.random.default_rng(int(case["seed"]))
-    stim = Stimulus(int(case["seed"]), int(case.get("watchdog", 400000)))
+    stim = Stimulus(int(case["seed"]), int(case.get("watchdog", 400000)), bool(case.get("junk", False)))
     SCENARIOS[case["scenario"]](stim, case, rng)
     stim.write(args.out)
 
