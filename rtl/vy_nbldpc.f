@@ -22,6 +22,7 @@ sched/vy_sched_issue.sv
 sched/vy_sched_retire.sv
 sched/vy_sched_tables.sv
 mem/vy_mem.sv
+mem/vy_mem_pipe.sv
 mem/vy_mem_bank.sv
 mem/vy_rotate.sv
 vnp/vy_expand.sv
