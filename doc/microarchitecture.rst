@@ -91,10 +91,18 @@ turns bank order into lane order. C2V and V2C words are lane-local.
 The memories of bank b and lane b form one ``vy_mem_bank``, and ``vy_mem`` has sixteen
 of them. A bank holds the posterior RAM, both channel pages and the C2V RAM, with
 the page enables and the address select of the single-port channel RAMs. It
-registers the page of each read and returns that page's channel word. The pipelines,
-the rotators and the C2V write delay line stay in ``vy_mem``. With the ASAP7 macros a
-bank has eleven of them: four register files for the posterior, one RAM per channel
-page and five register files for C2V.
+registers the page of each read and returns that page's channel word. With the ASAP7
+macros a bank has eleven of them: four register files for the posterior, one RAM per
+channel page and five register files for C2V.
+
+Besides the banks, ``vy_mem`` holds the two rotators and ``vy_mem_pipe``, which
+contains the rest of its logic. ``vy_mem_pipe`` turns each issue event into the bank
+words of its window and carries the edge to ``rd_edge``, delays the retire event's
+C2V lists by seven cycles to the write, forms the posterior write words from the
+update edge and registers the lane-local C2V words read from the banks until the
+rotated posterior and channel words are ready. It also drives the enables of both
+rotators and the shift of the read rotator. The write rotator takes its shift and
+data straight from the ``upd_*`` ports.
 
 Squash
 ------
@@ -359,7 +367,7 @@ decisions and output buffer of ``vy_synd`` are in RAM (see Syndrome and output).
 ================================  ===============  ======  ==============================================
 array                             module           bits    why it is not a RAM
 ================================  ===============  ======  ==============================================
-``c2v_data_q``                    vy_mem           6,048   C2V write delay line of 7 stages of 16 lists,
+``c2v_data_q``                    vy_mem_pipe      6,048   C2V write delay line of 7 stages of 16 lists,
                                                            which shifts every cycle.
 ``acc_q``                         vy_synd_acc      4,096   Two sets of 8 x 64 syndrome checks. The zero
                                                            test reads every check each cycle, and a
