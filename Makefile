@@ -171,12 +171,20 @@ gate-reset-cnp gate-reset-vnp: gate-reset-%: gate-netlist
 
 # Place and route, unit by unit from the same configuration and SDC. The check and
 # variable-node units are laid out by their lanes, vy_ingest by its lane selector and
-# its two submodules, vy_mem by its memory bank and its read rotator (the wider of its
-# two), vy_synd by its four submodules, and vy_rrc, vy_regs and vy_sched whole. A
-# layout can take 12 GB, so run one at a time.
+# its two submodules, vy_mem by its memory bank, its two rotators and vy_mem_pipe,
+# vy_synd by its four submodules, and vy_rrc, vy_regs and vy_sched whole. A layout
+# can take 12 GB, so run one at a time.
 PNR_UNITS ?= vy_vnp_lane vy_cnp_lane vy_sel6of16 vy_ingest_strobe vy_ingest_llr vy_rrc vy_regs \
-             vy_mem_bank vy_rotate vy_sched vy_synd_prod vy_synd_acc vy_synd_dec vy_synd_out
-PNR_FLOW   = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$*
+             vy_mem_bank vy_mem_pipe vy_rotate vy_rotate_write vy_sched vy_synd_prod vy_synd_acc \
+             vy_synd_dec vy_synd_out
+
+# A unit that lays out a module at parameters of its own is named here as unit:module.
+# The unit name is the flow's nickname, which names the result folders and selects
+# the unit's block in syn/config.mk.
+PNR_MODULES := vy_rotate_write:vy_rotate
+pnr_module   = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(PNR_MODULES))),$(1))
+PNR_FLOW     = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+               DESIGN_NAME=$(call pnr_module,$*) DESIGN_NICKNAME=$*
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 

@@ -56,7 +56,7 @@ endif
 
 # The read rotator (lane words of the posterior and channel list) has more ports
 # than a die at 50 % utilization can hold, so its die is sized for the pins
-ifeq ($(DESIGN_NAME),vy_rotate)
+ifeq ($(DESIGN_NICKNAME),vy_rotate)
 export VERILOG_TOP_PARAMS = Width 166 Reverse 0
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 160 160
@@ -79,4 +79,23 @@ export PLACE_DENSITY    = 0.65
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export GPL_ROUTABILITY_DRIVEN = 1
+endif
+
+# Further units of vy_mem
+
+# The write rotator is vy_rotate at the posterior width, and its die is sized for
+# its pins as the read rotator's is
+ifeq ($(DESIGN_NICKNAME),vy_rotate_write)
+export VERILOG_TOP_PARAMS = Width 112 Reverse 1
+export CORE_UTILIZATION =
+export DIE_AREA  = 0 0 120 120
+export CORE_AREA = 5 5 115 115
+endif
+
+# vy_mem_pipe has about 4,000 ports, mostly the C2V lists in and out of its delay
+# line, so its die is sized for the pins as well
+ifeq ($(DESIGN_NICKNAME),vy_mem_pipe)
+export CORE_UTILIZATION =
+export DIE_AREA  = 0 0 130 130
+export CORE_AREA = 5 5 125 125
 endif
