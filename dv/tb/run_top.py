@@ -20,6 +20,7 @@ GENERATORS = {"gen_jobs": ROOT / "dv" / "model" / "gen_jobs.py",
 CHECKERS = {"check_flow": ROOT / "dv" / "model" / "check_flow.py"}
 
 sys.path.insert(0, str(ROOT / "dv"))
+from build_stamp import Stamp, built_text  # noqa: E402
 from run_tests import default_jobs, make_flags  # noqa: E402
 
 BASE_FLAGS = [
@@ -76,12 +77,6 @@ def build_env(build_dir):
     return env
 
 
-def newest_source(extra=()):
-    sources = [path for folder in ("rtl", "dv/tb", "dv/formal") for path in (ROOT / folder).rglob("*")
-               if path.is_file() and path.suffix in (".sv", ".svh", ".f")]
-    return max(path.stat().st_mtime for path in [*sources, *extra])
-
-
 def gate_files(netlist, cell_models):
     """Cell models, macro models and netlists of a gate build, or an error text."""
     if not cell_models:
@@ -103,17 +98,18 @@ def build(build_dir, args):
     obj = build_dir / ("tb_top_cov" if args.coverage else "tb_top")
     flags = BASE_FLAGS + RTL_FILES + RTL_MAKEFLAGS + (COVERAGE_FLAGS if args.coverage else [])
     binary = obj / "tb_top"
-    stamp = obj / "flags.txt"
-    if (binary.is_file() and binary.stat().st_mtime > newest_source() and stamp.is_file()
-            and stamp.read_text() == " ".join(flags)):
+    stamp = Stamp(ROOT, obj, binary, [flags])
+    cause = stamp.stale()
+    if not cause:
         return binary, "up to date"
+
+    stamp.clear()
     command = ["verilator", "-j", str(args.jobs), *flags, "-Mdir", str(obj)]
     log = build_dir / ("build_cov.log" if args.coverage else "build.log")
     code, output, seconds = run(command, args.build_timeout, log, build_env(build_dir))
     if code != 0:
         return None, f"build {'timed out' if code is None else f'exit {code}'}: {log_tail(output)}"
-    stamp.write_text(" ".join(flags))
-    return binary, f"built in {seconds:.0f} s"
+    return binary, built_text(f"built in {seconds:.0f} s", cause, stamp.write([obj], obj))
 
 
 def log_tail(output):
@@ -139,12 +135,11 @@ def build_gate(build_dir, args):
     steps.append(("tb_top", flags, obj / "tb_top"))
 
     binary = obj / "tb_top" / "tb_top"
-    stamp = obj / "flags.txt"
-    everything = " ".join(" ".join(flags) for _, flags, _ in steps)
-    if (binary.is_file() and binary.stat().st_mtime > newest_source([*files, ROOT / GATE_CONFIG]) and stamp.is_file()
-            and stamp.read_text() == everything):
+    stamp = Stamp(ROOT, obj, binary, [flags for _, flags, _ in steps])
+    cause = stamp.stale()
+    if not cause:
         return binary, "up to date"
-    stamp.unlink(missing_ok=True)
+    stamp.clear()
 
     # One step at a time, so the peak memory is that of the largest step
     start = time.monotonic()
@@ -161,8 +156,9 @@ def build_gate(build_dir, args):
             reason = "timed out" if code is None else f"exit {code}"
             return None, f"build of {name} {reason}: {log_tail(output)}"
         times.append(f"{name} {seconds:.0f} s")
-    stamp.write_text(everything)
-    return binary, f"built in {time.monotonic() - start:.0f} s ({', '.join(times)})"
+    unstamped = stamp.write([folder for _, _, folder in steps], obj)
+    return binary, built_text(f"built in {time.monotonic() - start:.0f} s ({', '.join(times)})",
+                              cause, unstamped)
 
 
 def last_line(output, prefixes):

@@ -16,6 +16,9 @@ CASES = ROOT / "dv" / "tests" / "cases" / "track"
 GENERATOR = ROOT / "dv" / "track_tb" / "gen_track.py"
 MODEL_PATH = ROOT / "dv" / "model"
 
+sys.path.insert(0, str(ROOT / "dv"))
+from build_stamp import Stamp, built_text  # noqa: E402
+
 BASE_FLAGS = [
     "--binary", "--timing", "--assert", "-O3",
     "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
@@ -46,23 +49,17 @@ def tail(output, count=4):
     return " | ".join(line.strip() for line in output.splitlines()[-count:] if line.strip())
 
 
-def sources(filelist):
-    folders = [ROOT / "rtl" / "track", ROOT / "rtl" / "common", ROOT / "dv" / "track_tb", ROOT / "dv" / "tb"]
-    files = [path for folder in folders for path in folder.rglob("*")
-             if path.suffix in (".sv", ".svh", ".f")]
-    files.append(Path(filelist))
-    return max(path.stat().st_mtime for path in files if path.is_file())
-
-
 def build(build_dir, args):
     obj = build_dir / ("tb_track_cov" if args.coverage else "tb_track")
     rtl = ["-F", str(Path(args.rtl).resolve())]
     flags = BASE_FLAGS + rtl + TB_FILES + (COVERAGE_FLAGS if args.coverage else [])
     binary = obj / "tb_track"
-    stamp = obj / "flags.txt"
-    if (binary.is_file() and stamp.is_file() and stamp.read_text() == " ".join(flags)
-            and binary.stat().st_mtime > sources(args.rtl)):
+    stamp = Stamp(ROOT, obj, binary, [flags])
+    cause = stamp.stale()
+    if not cause:
         return binary, "up to date"
+
+    stamp.clear()
     env = dict(os.environ)
     if shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
@@ -71,8 +68,7 @@ def build(build_dir, args):
     code, output, seconds = run(command, args.build_timeout, build_dir / "build.log", env)
     if code != 0:
         return None, f"build {'timed out' if code is None else f'exit {code}'}: {tail(output)}"
-    stamp.write_text(" ".join(flags))
-    return binary, f"built in {seconds:.0f} s"
+    return binary, built_text(f"built in {seconds:.0f} s", cause, stamp.write([obj], obj))
 
 
 def run_case(name, binary, build_dir, args):
