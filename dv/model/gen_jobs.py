@@ -158,6 +158,13 @@ class Script:
             if not self.decode(w, 0, iterations)["success"]:
                 return w
 
+    def bad_twice(self):
+        """A codeword that fails one step-0 iteration and the step-1 decode."""
+        while True:
+            w = self.bad(1)
+            if not self.decode(w, 1)["success"]:
+                return w
+
     # Script lines
 
     def add(self, *fields):
@@ -261,6 +268,27 @@ class Script:
     def timeline_reset(self):
         self.timeline.append("RESET")
 
+    # Common jobs
+
+    def good_read(self, name, tag, most_iterations=2, profile=0):
+        """A step-0 read of a fresh codeword that decodes."""
+        w, r = self.good(most_iterations)
+        self.send_read(name, w, tag=tag, step=0, profile=profile)
+        self.decoded(name, r["iterations"], self.expect_decode(tag, r, profile=profile),
+                     profile=profile)
+
+    def failed_step0(self, name, word, tag, iterations=1, last_step=1, limit=None):
+        """A step-0 read whose decode fails, and the step-1 request that follows."""
+        read = self.send_read(name, word, tag=tag, step=0, last_step=last_step)
+        self.decoded(read, iterations)
+        self.request(tag, 1, limit=limit)
+        return read
+
+    def decoded_step(self, read, word, tag, step):
+        """The decode of a read at a later step, which runs to its own end."""
+        r = self.decode(word, step)
+        self.decoded(read, r["iterations"], self.expect_decode(tag, r, step=step))
+
     def check_counters(self):
         for name, addr in REG_CNT.items():
             self.read(addr, self.counters[name])
@@ -363,9 +391,7 @@ def jobs_abort(s):
 
     # A job waiting for a step-1 read that is never served ends at once
     w = s.bad(2)
-    s.send_read("a0", w, tag=1, step=0, last_step=1)
-    s.decoded("a0", 2)
-    s.request(1, 1)
+    s.failed_step0("a0", w, tag=1, iterations=2)
     s.add("WAIT", 50)
     s.live_jobs(1)
     s.write(REG["REG_ABORT"], 1)
@@ -382,24 +408,18 @@ def jobs_abort(s):
     abort_in_decode(s, "b", tag=2, last_step=1)
 
     # An abort after the packet is ignored, and the tag decodes normally again
-    w, r = s.good()
-    s.send_read("c0", w, tag=3, step=0)
-    s.decoded("c0", r["iterations"], s.expect_decode(3, r))
+    s.good_read("c0", tag=3)
     s.packets_seen()
     s.write(REG["REG_ABORT"], 3)
     s.add("WAIT", 100)
-    w, r = s.good()
-    s.send_read("c1", w, tag=3, step=0)
-    s.decoded("c1", r["iterations"], s.expect_decode(3, r))
+    s.good_read("c1", tag=3)
     s.packets_seen()
     s.add("NOREQ")
     s.check_counters()
 
     # The same abort of a decode at the job's last allowed step
     abort_in_decode(s, "d", tag=4, last_step=0)
-    w, r = s.good()
-    s.send_read("d1", w, tag=4, step=0)
-    s.decoded("d1", r["iterations"], s.expect_decode(4, r))
+    s.good_read("d1", tag=4)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -436,9 +456,7 @@ def jobs_abort_all(s):
     for tag in (4, 5, 6):
         s.expect(tag, ABORTED, step=0)
     for tag, name in ((8, "e0"), (9, "f0")):
-        w, r = s.good()
-        s.send_read(name, w, tag=tag, step=0)
-        s.decoded(name, r["iterations"], s.expect_decode(tag, r))
+        s.good_read(name, tag=tag)
     s.packets_seen(limit=5000)
     s.add("NOREQ")
     s.live_jobs(0)
@@ -449,9 +467,7 @@ def jobs_abort_all(s):
     s.set_iter_max([1, 10, 10])
     w = s.bad(1)
     s.timeline_reset()
-    s.send_read("g0", w, tag=10, step=0, last_step=1)
-    s.decoded("g0", 1)
-    s.request(10, 1)
+    s.failed_step0("g0", w, tag=10)
     s.send_read("g1", w, tag=10, step=1, last_step=1, strobes=[0])
     s.write(REG["REG_ABORT"], 10)
     s.expect(10, ABORTED, step=1)
@@ -459,9 +475,7 @@ def jobs_abort_all(s):
     s.send_read("g2", w, tag=10, step=1, last_step=1, strobes=[1, 2])
     s.counters["page_drop"] += 2
     s.response(10)
-    w, r = s.good(1)
-    s.send_read("g3", w, tag=11, step=0)
-    s.decoded("g3", r["iterations"], s.expect_decode(11, r))
+    s.good_read("g3", tag=11, most_iterations=1)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -473,9 +487,7 @@ def jobs_read(s):
 
     # Error response before any page
     w = s.bad(1)
-    s.send_read("a0", w, tag=1, step=0, last_step=2)
-    s.decoded("a0", 1)
-    s.request(1, 1)
+    s.failed_step0("a0", w, tag=1, last_step=2)
     s.response(1, error=1)
     s.expect(1, READ_ERROR, step=1)
     s.packets_seen(limit=300)
@@ -484,26 +496,18 @@ def jobs_read(s):
     # Error response after a complete read is counted and the job goes on
     w = s.bad(1)
     s.timeline_reset()
-    s.send_read("b0", w, tag=2, step=0, last_step=1)
-    s.decoded("b0", 1)
-    s.request(2, 1)
+    s.failed_step0("b0", w, tag=2)
     s.send_read("b1", w, tag=2, step=1, last_step=1)
     s.response(2, error=1)
-    r = s.decode(w, 1)
-    s.decoded("b1", r["iterations"], s.expect_decode(2, r, step=1))
+    s.decoded_step("b1", w, tag=2, step=1)
     s.counters["rsp_late"] += 1
     s.packets_seen()
     s.check_counters()
 
     # Error response inside an incomplete step-2 read, then a step-0 page of another tag
-    while True:
-        w = s.bad(1)
-        if not s.decode(w, 1)["success"]:
-            break
+    w = s.bad_twice()
     s.timeline_reset()
-    s.send_read("c0", w, tag=3, step=0, last_step=2)
-    s.decoded("c0", 1)
-    s.request(3, 1)
+    s.failed_step0("c0", w, tag=3, last_step=2)
     s.send_read("c1", w, tag=3, step=1, last_step=2)
     s.response(3)
     s.decoded("c1", 1)
@@ -512,9 +516,7 @@ def jobs_read(s):
     s.response(3, error=1)
     s.expect(3, READ_ERROR, step=2)
     s.packets_seen(limit=300)
-    w, r = s.good()
-    s.send_read("d0", w, tag=4, step=0)
-    s.decoded("d0", r["iterations"], s.expect_decode(4, r))
+    s.good_read("d0", tag=4)
     s.packets_seen()
     s.check_counters()
 
@@ -523,17 +525,14 @@ def jobs_read(s):
     s.counters["rsp_drop"] += 1
     w = s.bad(1)
     s.timeline_reset()
-    s.send_read("e0", w, tag=5, step=0, last_step=1)
-    s.decoded("e0", 1)
-    s.request(5, 1)
+    s.failed_step0("e0", w, tag=5)
     s.response(5, error=1, epoch=(s.epoch + 1) % 16)
     s.counters["rsp_drop"] += 1
     s.add("WAIT", 20)
     s.live_jobs(1)
     s.send_read("e1", w, tag=5, step=1, last_step=1)
     s.response(5)
-    r = s.decode(w, 1)
-    s.decoded("e1", r["iterations"], s.expect_decode(5, r, step=1))
+    s.decoded_step("e1", w, tag=5, step=1)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -547,17 +546,13 @@ def jobs_timer(s):
     # pages and response come after the tag has a new step-0 job.
     s.write(REG["REG_READ_TIMEOUT"], 2000)
     lost = s.bad(1)
-    s.send_read("a0", lost, tag=6, step=0, last_step=1)
-    s.decoded("a0", 1)
-    s.request(6, 1)
+    s.failed_step0("a0", lost, tag=6)
     s.expect(6, TIMEOUT, step=1)
     s.packets_seen(limit=2600)
     s.counters["timeout"] += 1
     s.write(REG["REG_READ_TIMEOUT"], 0)
-    w, r = s.good()
     s.timeline_reset()
-    s.send_read("a1", w, tag=6, step=0)
-    s.decoded("a1", r["iterations"], s.expect_decode(6, r))
+    s.good_read("a1", tag=6)
     s.send_read("a2", lost, tag=6, step=1, last_step=1)
     s.counters["page_drop"] += 3
     s.response(6)
@@ -595,15 +590,11 @@ def jobs_timer(s):
     s.write(REG["REG_WAIT_LIMIT"], 3000)
     lost = s.bad(1)
     s.timeline_reset()
-    s.send_read("c0", lost, tag=12, step=0, last_step=1)
-    s.decoded("c0", 1)
-    s.request(12, 1)
+    s.failed_step0("c0", lost, tag=12)
     s.expect(12, TIMEOUT, step=1)
     s.counters["timeout"] += 1
     for tag in range(13, 25):
-        w, r = s.good()
-        s.send_read(f"c{tag}", w, tag=tag, step=0)
-        s.decoded(f"c{tag}", r["iterations"], s.expect_decode(tag, r))
+        s.good_read(f"c{tag}", tag=tag)
     s.packets_seen(limit=20000)
     s.response(12)
     s.write(REG["REG_WAIT_LIMIT"], 0)
@@ -635,9 +626,7 @@ def jobs_input(s):
     # Strobe out of order in a step-1 read
     w = s.bad(1)
     s.timeline_reset()
-    s.send_read("b0", w, tag=3, step=0, last_step=1)
-    s.decoded("b0", 1)
-    s.request(3, 1)
+    s.failed_step0("b0", w, tag=3)
     s.send_read("b1", w, tag=3, step=1, last_step=1, strobes=[0, 2])
     s.expect(3, INPUT_ERROR, step=1)
     s.response(3)
@@ -652,10 +641,8 @@ def jobs_input(s):
     s.add("NOREQ")
 
     # A good job after the bad pages
-    w, r = s.good(1)
     s.timeline_reset()
-    s.send_read("d0", w, tag=8, step=0)
-    s.decoded("d0", r["iterations"], s.expect_decode(8, r))
+    s.good_read("d0", tag=8, most_iterations=1)
     s.packets_seen()
     s.check_counters()
 
@@ -665,9 +652,7 @@ def jobs_input(s):
     s.add("IRQ", 0)
     live = s.bad(1)
     s.timeline_reset()
-    s.send_read("e0", live, tag=5, step=0, last_step=1)
-    s.decoded("e0", 1)
-    s.request(5, 1)
+    s.failed_step0("e0", live, tag=5)
     w, _ = s.good(1)
     s.send_read("e1", w, tag=5, step=0)
     s.counters["proto_err"] += 1
@@ -678,8 +663,7 @@ def jobs_input(s):
     s.live_jobs(1)
     s.send_read("e2", live, tag=5, step=1, last_step=1)
     s.response(5)
-    r = s.decode(live, 1)
-    s.decoded("e2", r["iterations"], s.expect_decode(5, r, step=1))
+    s.decoded_step("e2", live, tag=5, step=1)
     s.packets_seen()
     s.write(REG["REG_IRQ_STATUS"], REG["IRQ_PROTO_ERR"])
     s.add("IRQ", 0)
@@ -689,14 +673,10 @@ def jobs_input(s):
     # A page that starts while a read is incomplete ends that job and is a page of its own
     w = s.bad(1)
     s.timeline_reset()
-    s.send_read("h0", w, tag=9, step=0, last_step=1)
-    s.decoded("h0", 1)
-    s.request(9, 1)
+    s.failed_step0("h0", w, tag=9)
     s.send_read("h1", w, tag=9, step=1, last_step=1, strobes=[0])
     s.expect(9, INPUT_ERROR, step=1)
-    w, r = s.good(1)
-    s.send_read("h2", w, tag=10, step=0)
-    s.decoded("h2", r["iterations"], s.expect_decode(10, r))
+    s.good_read("h2", tag=10, most_iterations=1)
     s.response(9)
     s.packets_seen()
     s.add("NOREQ")
@@ -748,9 +728,7 @@ def jobs_profile(s):
 
     # Writes and a commit to a profile that a live job references get SLVERR
     live = s.bad(1)
-    s.send_read("a0", live, tag=1, step=0, last_step=1)
-    s.decoded("a0", 1)
-    s.request(1, 1)
+    s.failed_step0("a0", live, tag=1)
     rows, degrees, words = s.profile.register_words()
     s.write(REG["REG_PROF_ROWS"](0), 5, "SLVERR")
     s.write(REG["REG_PROF_DEG"](0, 0), 3, "SLVERR")
@@ -762,18 +740,15 @@ def jobs_profile(s):
     s.read(REG["REG_PROF_ENTRY"](0, 1, 2), words[1][2], ENTRY_MASK)
     s.send_read("a1", live, tag=1, step=1, last_step=1)
     s.response(1)
-    r = s.decode(live, 1)
-    s.decoded("a1", r["iterations"], s.expect_decode(1, r, step=1))
+    s.decoded_step("a1", live, tag=1, step=1)
     s.packets_seen()
     s.read(REG["REG_PROF_STATUS"](0), PROF_VALID, PROF_STATE_LIVE)
 
     # A second copy in slot 1 decodes, then loses its valid bit on a table write
     s.load_profile(1)
     s.commit_good(1)
-    w, r = s.good(1)
     s.timeline_reset()
-    s.send_read("b0", w, tag=2, step=0, profile=1)
-    s.decoded("b0", r["iterations"], s.expect_decode(2, r, profile=1), profile=1)
+    s.good_read("b0", tag=2, most_iterations=1, profile=1)
     s.packets_seen()
     s.write(REG["REG_PROF_DEG"](1, 0), degrees[0])
     s.read(REG["REG_PROF_STATUS"](1), 0, PROF_FLAGS_LIVE)
@@ -813,9 +788,7 @@ def check_reset_values(s):
 
 def jobs_reset(s):
     s.begin(epoch=3, iter_max=[10, 10, 10])
-    w, r = s.good()
-    s.send_read("a0", w, tag=1, step=0)
-    s.decoded("a0", r["iterations"], s.expect_decode(1, r))
+    s.good_read("a0", tag=1)
     s.packets_seen()
 
     # Reset in mid-page, then old-epoch traffic after the reload is dropped
@@ -830,9 +803,7 @@ def jobs_reset(s):
     s.response(2, epoch=old)
     s.counters["page_drop"] += 1
     s.counters["rsp_drop"] += 1
-    w, r = s.good()
-    s.send_read("a3", w, tag=2, step=0)
-    s.decoded("a3", r["iterations"], s.expect_decode(2, r))
+    s.good_read("a3", tag=2)
     s.packets_seen()
     s.check_counters()
 
@@ -844,9 +815,7 @@ def jobs_reset(s):
     s.timeline_reset()
     check_reset_values(s)
     s.firmware(epoch=5)
-    w, r = s.good()
-    s.send_read("b1", w, tag=3, step=0)
-    s.decoded("b1", r["iterations"], s.expect_decode(3, r))
+    s.good_read("b1", tag=3)
     s.packets_seen()
 
     # Reset in mid-packet, with an access on every port in the first cycle after it.
@@ -878,9 +847,7 @@ def jobs_reset(s):
     s.counters["page_drop"] = 1
     s.counters["rsp_drop"] = 1
     for tag, name in ((5, "d0"), (6, "d1"), (7, "d2")):
-        w, r = s.good()
-        s.send_read(name, w, tag=tag, step=0)
-        s.decoded(name, r["iterations"], s.expect_decode(tag, r))
+        s.good_read(name, tag=tag)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -921,6 +888,21 @@ QUEUED_ABORT_LEAD = 30
 def aimed(s, label, offset, ports=("aw", "w")):
     for port in ports:
         s.add("CYCLE", port, label, offset)
+
+
+def write_aimed(s, label, offset, addr, data, join=False):
+    """A register write accepted offset cycles after the label. With join, the
+    background actions started before it are joined ahead of the handshake checks."""
+    s.add("AXIDELAY", 0)
+    s.add("AT", label, offset)
+    s.write(addr, data)
+    if join:
+        s.add("AXIDELAY", AXI_DELAY)
+        s.add("JOIN")
+        aimed(s, label, offset)
+    else:
+        aimed(s, label, offset)
+        s.add("AXIDELAY", AXI_DELAY)
 
 
 def delayed(cycles):
@@ -1053,23 +1035,18 @@ def race_profile_before(s):
     # Restore the profile and decode once more
     s.write(entry, old)
     s.commit_good(0)
-    w, r = s.good()
-    s.send_read("b0", w, tag=4, step=0)
-    s.decoded("b0", r["iterations"], s.expect_decode(4, r))
+    s.good_read("b0", tag=4)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
     s.check_counters()
 
 
-def abort_aimed(s, read, mark_at, tag):
-    """ABORT of a tag whose mark is set mark_at cycles after the last beat of read."""
-    accepted = mark_at - ABORT_MARK
-    s.add("AXIDELAY", 0)
-    s.add("AT", read, accepted)
-    s.write(REG["REG_ABORT"], field("ABORT_TAG", tag))
-    aimed(s, read, accepted)
-    s.add("AXIDELAY", AXI_DELAY)
+def abort_aimed(s, label, mark_at, tag=None):
+    """ABORT of a tag, or of every job without one, with the mark set mark_at cycles
+    after the label."""
+    data = REG["ABORT_ALL"] if tag is None else field("ABORT_TAG", tag)
+    write_aimed(s, label, mark_at - ABORT_MARK, REG["REG_ABORT"], data)
 
 
 def abort_at_iteration(s, name, tag, word, last_step, iteration, offset=0):
@@ -1168,9 +1145,7 @@ def race_output(s):
     # packet wait for the buffer, and an abort ends a job that waits for a read. Both
     # are pending when the output frees, and the decode packet must go first.
     w = s.bad(1)
-    s.send_read("h0", w, tag=22, step=0, last_step=1)
-    s.decoded("h0", 1)
-    s.request(22, 1)
+    s.failed_step0("h0", w, tag=22)
     s.add("OUT", 0)
     w, r = s.good(1)
     s.send_read("h1", w, tag=21, step=0)
@@ -1198,9 +1173,7 @@ def race_output(s):
         waiting = len(s.packets) + 1
         decoding = waiting + 10
         w = s.bad(1)
-        s.send_read(f"{name}0", w, tag=waiting, step=0, last_step=1)
-        s.decoded(f"{name}0", 1)
-        s.request(waiting, 1)
+        s.failed_step0(f"{name}0", w, tag=waiting)
         w, r = s.good(1)
         read = s.send_read(f"{name}1", w, tag=decoding, step=0)
         decode_packet = s.expect_decode(decoding, r)
@@ -1220,9 +1193,7 @@ def timer_race(s, name, tag, error, limit, late=0):
     """A failed step-0 decode requests step 1, which is never served, and the request's
     response arrives late cycles after the read timer's expiry at Y + READ_TIMEOUT + 1."""
     w = s.bad(1)
-    read = s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
-    s.decoded(read, 1)
-    s.request(tag, 1)
+    read = s.failed_step0(f"{name}0", w, tag=tag)
     expiry = s.decode_end(1) + limit + EXPIRY + late
     s.add("AT", read, expiry)
     s.response(tag, error=error, name=f"{name}.rsp")
@@ -1248,14 +1219,11 @@ def race_timer(s):
     s.packets_seen(limit=400)
     s.check_counters()
     w = s.bad(1)
-    s.send_read("b2", w, tag=2, step=0, last_step=1)
-    s.decoded("b2", 1)
-    s.request(2, 1, limit=s.decode_end(1) + 50)
+    s.failed_step0("b2", w, tag=2, limit=s.decode_end(1) + 50)
     s.write(REG["REG_READ_TIMEOUT"], 0)
     s.send_read("b3", w, tag=2, step=1, last_step=1)
     s.response(2)
-    r = s.decode(w, 1)
-    s.decoded("b3", r["iterations"], s.expect_decode(2, r, step=1))
+    s.decoded_step("b3", w, tag=2, step=1)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -1285,9 +1253,7 @@ def timer_page_race(s, name, tag, limit, delta):
     timer's expiry at Y + READ_TIMEOUT + 1. The timer stops only when the block takes
     that beat, TAKE cycles later."""
     w = s.bad(1)
-    read = s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
-    s.decoded(read, 1)
-    s.request(tag, 1)
+    read = s.failed_step0(f"{name}0", w, tag=tag)
     expiry = s.decode_end(1) + limit + EXPIRY
     s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1, strobes=[0, 1])
     s.add("AT", read, expiry + delta - (BEATS - 1))
@@ -1315,8 +1281,7 @@ def race_timer_page(s):
 
     s.timeline_reset()
     w, last = timer_page_race(s, "b", tag=2, limit=limit, delta=-TAKE - 1)
-    r = s.decode(w, 1)
-    s.decoded(last, r["iterations"], s.expect_decode(2, r, step=1))
+    s.decoded_step(last, w, tag=2, step=1)
     s.packets_seen()
     s.response(2)
     s.write(REG["REG_READ_TIMEOUT"], 0)
@@ -1360,9 +1325,7 @@ def read_error_race(s, name, tag, offset):
     """A step-1 read whose error response arrives offset cycles after the port accepts
     the last beat of the read. The read is complete TAKE cycles after that beat."""
     w = s.bad(1)
-    read = s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
-    s.decoded(read, 1)
-    s.request(tag, 1)
+    read = s.failed_step0(f"{name}0", w, tag=tag)
     s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1, strobes=[0, 1])
     s.add("MARK", s.label(f"{name}.mark"))
     last = s.send_read(f"{name}2", w, tag=tag, step=1, last_step=1, strobes=[2], lead=("&",))
@@ -1388,8 +1351,7 @@ def race_read_error(s):
 
     s.timeline_reset()
     w, last = read_error_race(s, "b", tag=2, offset=TAKE + 1)
-    r = s.decode(w, 1)
-    s.decoded(last, r["iterations"], s.expect_decode(2, r, step=1))
+    s.decoded_step(last, w, tag=2, step=1)
     s.counters["rsp_late"] += 1
     s.packets_seen()
     s.read(REG_CNT["rsp_late"], s.counters["rsp_late"])
@@ -1405,8 +1367,7 @@ def race_timer_complete(s):
     limit = 300
     s.write(REG["REG_READ_TIMEOUT"], limit)
     w, last = timer_page_race(s, "a", tag=3, limit=limit, delta=-TAKE)
-    r = s.decode(w, 1)
-    s.decoded(last, r["iterations"], s.expect_decode(3, r, step=1))
+    s.decoded_step(last, w, tag=3, step=1)
     s.packets_seen()
     s.response(3)
     s.write(REG["REG_READ_TIMEOUT"], 0)
@@ -1420,8 +1381,7 @@ def race_error_complete(s):
     The job decodes, and CNT_RSP_LATE counts the response."""
     s.begin(epoch=9, iter_max=[1, 1, 10])
     w, last = read_error_race(s, "a", tag=3, offset=TAKE)
-    r = s.decode(w, 1)
-    s.decoded(last, r["iterations"], s.expect_decode(3, r, step=1))
+    s.decoded_step(last, w, tag=3, step=1)
     s.counters["rsp_late"] += 1
     s.packets_seen()
     s.add("NOREQ")
@@ -1466,9 +1426,7 @@ def race_abort_page(s):
     for name, tag, offset, dropped in (("a", 1, -1, 2), ("b", 2, 0, 1)):
         w = s.bad(1)
         s.timeline_reset()
-        s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
-        s.decoded(f"{name}0", 1)
-        s.request(tag, 1)
+        s.failed_step0(f"{name}0", w, tag=tag)
         s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1, strobes=[0])
         s.add("MARK", s.label(f"{name}.mark"))
         second = s.send_read(f"{name}2", w, tag=tag, step=1, last_step=1, strobes=[1],
@@ -1501,13 +1459,8 @@ def race_abort_create(s):
         mark = s.label(f"{name}.mark")
         s.add("MARK", mark)
         read = s.send_read(f"{name}0", w, tag=tag, step=0, lead=delayed(PAGE_LEAD))
-        accepted = PAGE_LEAD + TAKE + offset - ABORT_MARK
-        s.add("AXIDELAY", 0)
-        s.add("AT", mark, accepted)
-        s.write(REG["REG_ABORT"], data)
-        s.add("AXIDELAY", AXI_DELAY)
-        s.add("JOIN")
-        aimed(s, mark, accepted)
+        write_aimed(s, mark, PAGE_LEAD + TAKE + offset - ABORT_MARK, REG["REG_ABORT"], data,
+                    join=True)
         s.add("CYCLE", f"{read}.first", mark, PAGE_LEAD)
         if offset < 0:
             s.decoded(read, r["iterations"], s.expect_decode(tag, r))
@@ -1628,9 +1581,7 @@ def race_counter(s):
         check_reset_values(s)
         s.firmware(epoch=14 + n)
 
-    w, r = s.good()
-    s.send_read("e0", w, tag=3, step=0)
-    s.decoded("e0", r["iterations"], s.expect_decode(3, r))
+    s.good_read("e0", tag=3)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -1667,22 +1618,28 @@ def race_commit_read(s):
     s.live_jobs(0)
 
 
-def jobs_request_age(s):
-    """With the request port held, tag 3 fails at step 0 and then tag 1. When the port
-    is ready again the request of tag 3 leaves first, in age order."""
-    s.begin(epoch=11, iter_max=[1, 1, 10])
-    tags = (3, 1)
+def requests_held(s, tags, label, release):
+    """Jobs that fail at step 0 while the request port is held. The port is ready again
+    release cycles after the label, and the first request must leave in that cycle."""
     s.add("REQREADY", 0)
     for tag in tags:
         w = s.bad(1)
         s.send_read(f"q{tag}", w, tag=tag, step=0, last_step=1)
         s.decoded(f"q{tag}", 1)
-    s.add("AT", f"q{tags[0]}", 2 * s.decode_end(1))
+    s.add("AT", label, release)
     s.add("MARK", s.label("release"))
     s.add("REQREADY", 1)
     for tag in tags:
         s.request(tag, 1, name=f"r{tag}")
     s.add("CYCLE", f"r{tags[0]}", "release", 0)
+
+
+def jobs_request_age(s):
+    """With the request port held, tag 3 fails at step 0 and then tag 1. When the port
+    is ready again the request of tag 3 leaves first, in age order."""
+    s.begin(epoch=11, iter_max=[1, 1, 10])
+    tags = (3, 1)
+    requests_held(s, tags, f"q{tags[0]}", 2 * s.decode_end(1))
     for tag in tags:
         s.write(REG["REG_ABORT"], field("ABORT_TAG", tag))
         s.expect(tag, ABORTED, step=1)
@@ -1699,17 +1656,7 @@ def jobs_request_order(s):
     jobs are aborted in descending tag order while the output is held."""
     s.begin(epoch=11, iter_max=[1, 1, 10])
     tags = (12, 20, 3)
-    s.add("REQREADY", 0)
-    for tag in tags:
-        w = s.bad(1)
-        s.send_read(f"q{tag}", w, tag=tag, step=0, last_step=1)
-        s.decoded(f"q{tag}", 1)
-    s.add("AT", f"q{tags[-1]}", 3 * s.decode_end(1))
-    s.add("MARK", s.label("release"))
-    s.add("REQREADY", 1)
-    for tag in tags:
-        s.request(tag, 1, name=f"r{tag}")
-    s.add("CYCLE", f"r{tags[0]}", "release", 0)
+    requests_held(s, tags, f"q{tags[-1]}", 3 * s.decode_end(1))
     for tag in (9, 6):
         w = s.bad(1)
         s.send_read(f"q{tag}", w, tag=tag, step=0, last_step=1)
@@ -1874,15 +1821,12 @@ def jobs_disable_busy(s):
     s.write(REG["REG_READ_TIMEOUT"], 600)
     w = s.bad(2)
     s.timeline_reset()
-    s.send_read("c0", w, tag=3, step=0, last_step=1)
-    s.decoded("c0", 2)
-    s.request(3, 1)
+    s.failed_step0("c0", w, tag=3, iterations=2)
     disabled_during(s, 100, 1500)
     s.send_read("c1", w, tag=3, step=1, last_step=1)
     s.add("JOIN")
     s.response(3)
-    r = s.decode(w, 1)
-    s.decoded("c1", r["iterations"], s.expect_decode(3, r, step=1))
+    s.decoded_step("c1", w, tag=3, step=1)
     s.packets_seen()
     s.write(REG["REG_READ_TIMEOUT"], 0)
     s.add("NOREQ")
@@ -1929,10 +1873,8 @@ def race_abort_start_sweep(s):
         s.expect(tag, ABORTED, step=0)
         s.packets_seen(limit=3000)
         s.add("NOREQ")
-        w, r = s.good()
         s.timeline_reset()
-        s.send_read(f"g{k}", w, tag=tag, step=0)
-        s.decoded(f"g{k}", r["iterations"], s.expect_decode(tag, r))
+        s.good_read(f"g{k}", tag=tag)
         s.packets_seen()
 
     # A job whose converted page waits for the core behind a decode of 4 iterations is
@@ -1955,13 +1897,8 @@ def jobs_reset_read(s):
 
     # Reset after three of the seven pages of a step-2 read. The rest of the read and
     # its response arrive with the old epoch and are dropped.
-    while True:
-        w = s.bad(1)
-        if not s.decode(w, 1)["success"]:
-            break
-    s.send_read("a0", w, tag=1, step=0, last_step=2)
-    s.decoded("a0", 1)
-    s.request(1, 1)
+    w = s.bad_twice()
+    s.failed_step0("a0", w, tag=1, last_step=2)
     s.send_read("a1", w, tag=1, step=1, last_step=2)
     s.response(1)
     s.decoded("a1", 1)
@@ -1976,9 +1913,7 @@ def jobs_reset_read(s):
     s.response(1, epoch=old)
     s.counters["page_drop"] += 4
     s.counters["rsp_drop"] += 1
-    w, r = s.good()
-    s.send_read("a4", w, tag=1, step=0)
-    s.decoded("a4", r["iterations"], s.expect_decode(1, r))
+    s.good_read("a4", tag=1)
     s.packets_seen()
     s.add("NOREQ")
     s.check_counters()
@@ -1998,9 +1933,7 @@ def jobs_reset_read(s):
     s.firmware(epoch=4)
     s.add("WAIT", 100)
     s.add("NOREQ")
-    w, r = s.good()
-    s.send_read("b1", w, tag=2, step=0)
-    s.decoded("b1", r["iterations"], s.expect_decode(2, r))
+    s.good_read("b1", tag=2)
     s.packets_seen()
     s.add("NOREQ")
     s.check_counters()
@@ -2015,9 +1948,7 @@ def jobs_reset_read(s):
     s.firmware(epoch=5)
     s.load_profile(1)
     s.commit_good(1)
-    w, r = s.good()
-    s.send_read("c0", w, tag=3, step=0, profile=1)
-    s.decoded("c0", r["iterations"], s.expect_decode(3, r, profile=1), profile=1)
+    s.good_read("c0", tag=3, profile=1)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -2052,9 +1983,7 @@ def jobs_unmapped(s):
     s.read(REG["REG_PROF_DEG"](0, 0), degrees[0], REG["PROF_DEG_MASK"])
 
     # A job decodes as usual afterwards
-    w, r = s.good()
-    s.send_read("a0", w, tag=6, step=0)
-    s.decoded("a0", r["iterations"], s.expect_decode(6, r))
+    s.good_read("a0", tag=6)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -2071,9 +2000,7 @@ def jobs_epoch(s):
     s.begin(epoch=6, iter_max=[1, 10, 10])
     s.write(REG["REG_READ_TIMEOUT"], 2000)
     w = s.bad(1)
-    s.send_read("a0", w, tag=5, step=0, last_step=1)
-    s.decoded("a0", 1)
-    s.request(5, 1)
+    s.failed_step0("a0", w, tag=5)
     old = s.epoch
     s.epoch = 7
     s.write(REG["REG_CTRL"], ctrl(s.epoch, enable=1))
@@ -2092,13 +2019,10 @@ def jobs_epoch(s):
     s.counters["page_drop"] += 1
     w = s.bad(1)
     s.timeline_reset()
-    s.send_read("c0", w, tag=5, step=0, last_step=1)
-    s.decoded("c0", 1)
-    s.request(5, 1, limit=2000)
+    s.failed_step0("c0", w, tag=5, limit=2000)
     s.send_read("c1", w, tag=5, step=1, last_step=1)
     s.response(5)
-    r = s.decode(w, 1)
-    s.decoded("c1", r["iterations"], s.expect_decode(5, r, step=1))
+    s.decoded_step("c1", w, tag=5, step=1)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -2109,14 +2033,9 @@ def jobs_epoch(s):
     # leaves the request outstanding, so the step-2 request of the failed decode waits
     # for the response of epoch 7.
     s.set_iter_max([1, 1, 10])
-    while True:
-        w = s.bad(1)
-        if not s.decode(w, 1)["success"]:
-            break
+    w = s.bad_twice()
     s.timeline_reset()
-    s.send_read("d0", w, tag=5, step=0, last_step=2)
-    s.decoded("d0", 1)
-    s.request(5, 1, limit=2000)
+    s.failed_step0("d0", w, tag=5, last_step=2, limit=2000)
     old = s.epoch
     s.epoch = 8
     s.write(REG["REG_CTRL"], ctrl(s.epoch, enable=1))
@@ -2131,8 +2050,7 @@ def jobs_epoch(s):
     s.request(5, 2, limit=200)
     s.send_read("d2", w, tag=5, step=2, last_step=2)
     s.response(5)
-    r = s.decode(w, 2)
-    s.decoded("d2", r["iterations"], s.expect_decode(5, r, step=2))
+    s.decoded_step("d2", w, tag=5, step=2)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -2154,9 +2072,7 @@ def jobs_irq(s):
     # PACKET from a decode packet, held until it is cleared, masked by the enable
     s.write(enable, packet)
     irq_level(s, 0)
-    w, r = s.good(1)
-    s.send_read("a0", w, tag=1, step=0)
-    s.decoded("a0", r["iterations"], s.expect_decode(1, r))
+    s.good_read("a0", tag=1, most_iterations=1)
     s.packets_seen()
     irq_level(s, 1)
     s.read(status, packet, every)
@@ -2176,9 +2092,7 @@ def jobs_irq(s):
     # PACKET from a status-only packet
     w = s.bad(1)
     s.timeline_reset()
-    s.send_read("b0", w, tag=2, step=0, last_step=1)
-    s.decoded("b0", 1)
-    s.request(2, 1)
+    s.failed_step0("b0", w, tag=2)
     irq_level(s, 0)
     s.write(REG["REG_ABORT"], field("ABORT_TAG", 2))
     s.expect(2, ABORTED, step=1)
@@ -2258,12 +2172,7 @@ def decode_start_race(s, name, tag, word, addr, data, late):
     cycles after the decode start."""
     t = s.timing
     read = s.send_read(f"{name}0", word, tag=tag, step=0)
-    accepted = t.t_in + t.t_conv + late - HOLDS
-    s.add("AXIDELAY", 0)
-    s.add("AT", read, accepted)
-    s.write(addr, data)
-    aimed(s, read, accepted)
-    s.add("AXIDELAY", AXI_DELAY)
+    write_aimed(s, read, t.t_in + t.t_conv + late - HOLDS, addr, data)
     return read
 
 
@@ -2318,13 +2227,7 @@ def conversion_race(s, name, tag, word, step, addr, data, late):
     read = s.send_read(name, word, tag=tag, step=step, last_step=step, strobes=strobes[-1:],
                        lead=delayed(PAGE_LEAD))
     last = PAGE_LEAD + BEATS - 1
-    accepted = last + TAKE + 1 + late - HOLDS
-    s.add("AXIDELAY", 0)
-    s.add("AT", mark, accepted)
-    s.write(addr, data)
-    s.add("AXIDELAY", AXI_DELAY)
-    s.add("JOIN")
-    aimed(s, mark, accepted)
+    write_aimed(s, mark, last + TAKE + 1 + late - HOLDS, addr, data, join=True)
     s.add("CYCLE", read, mark, last)
     return read
 
@@ -2354,9 +2257,7 @@ def race_cfg_llr(s):
         tag = 3 + n
         w, at_old, at_new = telling(s, BAD_SNR, dict(table=old), dict(table=new), step=1, limit=1)
         s.timeline_reset()
-        s.send_read(f"b{n}.0", w, tag=tag, step=0, last_step=1)
-        s.decoded(f"b{n}.0", 1)
-        s.request(tag, 1)
+        s.failed_step0(f"b{n}.0", w, tag=tag)
         read = conversion_race(s, f"b{n}", tag, w, 1, REG["REG_LLR_STEP1"], pack(new, "LLR"), late)
         r = at_new if late == 0 else at_old
         s.decoded(read, r["iterations"], s.expect_decode(tag, r, step=1))
@@ -2392,20 +2293,13 @@ def race_cfg_ofs(s):
         tag = k % 32
         name = f"o{k}"
         if step == 2:
-            s.send_read(f"{name}.zero", w, tag=tag, step=0, last_step=2)
-            s.decoded(f"{name}.zero", 1)
-            s.request(tag, 1)
+            s.failed_step0(f"{name}.zero", w, tag=tag, last_step=2)
             read = s.send_read(name, w, tag=tag, step=1, last_step=2)
             s.response(tag)
         else:
             read = s.send_read(name, w, tag=tag, step=0, last_step=1)
         s.decoded(read, 1)
-        accepted = y + lead
-        s.add("AXIDELAY", 0)
-        s.add("AT", read, accepted)
-        s.write(addr, values[(k // 2 + 1) % 2])
-        aimed(s, read, accepted)
-        s.add("AXIDELAY", AXI_DELAY)
+        write_aimed(s, read, y + lead, addr, values[(k // 2 + 1) % 2])
         s.request(tag, step)
         s.write(REG["REG_ABORT"], field("ABORT_TAG", tag))
         s.expect(tag, ABORTED, step=step)
@@ -2430,13 +2324,8 @@ def race_cfg_ctrl(s):
         mark = s.label(f"{name}.mark")
         s.add("MARK", mark)
         read = s.send_read(f"{name}0", w, tag=tag, step=0, epoch=epoch, lead=delayed(PAGE_LEAD))
-        accepted = PAGE_LEAD + TAKE + late - HOLDS
-        s.add("AXIDELAY", 0)
-        s.add("AT", mark, accepted)
-        s.write(REG["REG_CTRL"], ctrl(epoch, enable=1))
-        s.add("AXIDELAY", AXI_DELAY)
-        s.add("JOIN")
-        aimed(s, mark, accepted)
+        write_aimed(s, mark, PAGE_LEAD + TAKE + late - HOLDS, REG["REG_CTRL"],
+                    ctrl(epoch, enable=1), join=True)
         s.add("CYCLE", f"{read}.first", mark, PAGE_LEAD)
         s.epoch = epoch
         if late == 0:
@@ -2482,8 +2371,7 @@ def race_timer_freeze(s):
         step1 = s.send_read(f"l{n}.1", second, tag=loaded, step=1, last_step=1)
         s.add("CYCLE", step1, f"l{n}.1.0.first", 3 * BEATS - 1)
         s.response(loaded)
-        r = s.decode(second, 1)
-        s.decoded(step1, r["iterations"], s.expect_decode(loaded, r, step=1))
+        s.decoded_step(step1, second, tag=loaded, step=1)
         expiry = s.decode_end(1) + limit + 1 + frozen + late
         s.add("AT", read, expiry)
         s.response(waiting, error=1, name=f"t{n}.rsp")
@@ -2589,9 +2477,7 @@ def race_counter_read(s):
 
     # Step-0 pages for tag 7 while its job waits for a step-1 read
     w = s.bad(1)
-    s.send_read("live0", w, tag=7, step=0, last_step=1)
-    s.decoded("live0", 1)
-    s.request(7, 1)
+    s.failed_step0("live0", w, tag=7)
     other = s.word(GOOD_SNR)
     for n, offset in enumerate(AROUND):
         read_at_first_beat(s, f"proto{n}", other, 7, offset, REG_CNT["proto_err"],
@@ -2615,9 +2501,7 @@ def race_counter_read(s):
     s.write(REG["REG_READ_TIMEOUT"], limit)
     for n, offset in enumerate(AROUND):
         tag = 10 + n
-        read = s.send_read(f"timer{n}", w, tag=tag, step=0, last_step=1)
-        s.decoded(read, 1)
-        s.request(tag, 1)
+        read = s.failed_step0(f"timer{n}", w, tag=tag)
         read_aimed(s, read, s.decode_end(1) + limit + EXPIRY + offset, REG_CNT["timeout"],
                    s.counters["timeout"] + (offset >= 0))
         s.expect(tag, TIMEOUT, step=1)
@@ -2684,23 +2568,11 @@ def race_counter_wait(s):
             check_reset_values(s)
             s.firmware(epoch=(s.epoch + 1) % 16)
 
-    w, r = s.good()
-    s.send_read("last", w, tag=3, step=0)
-    s.decoded("last", r["iterations"], s.expect_decode(3, r))
+    s.good_read("last", tag=3)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
     s.check_counters()
-
-
-def abort_all_aimed(s, label, mark_at):
-    """ABORT of every job, with the mark set mark_at cycles after the label."""
-    accepted = mark_at - ABORT_MARK
-    s.add("AXIDELAY", 0)
-    s.add("AT", label, accepted)
-    s.write(REG["REG_ABORT"], REG["ABORT_ALL"])
-    aimed(s, label, accepted)
-    s.add("AXIDELAY", AXI_DELAY)
 
 
 def race_abort_discard(s):
@@ -2723,7 +2595,7 @@ def race_abort_discard(s):
         first = s.send_read(f"{name}0", s.word(GOOD_SNR), tag=2, step=0)
         s.send_read(f"{name}1", s.word(GOOD_SNR), tag=1, step=0, lead=("&",))
         mark = NEXT_READ + after
-        abort_all_aimed(s, first, mark)
+        abort_aimed(s, first, mark)
         s.add("JOIN")
         s.add("CYCLE", "tready", first, mark + 3)
         s.dropped(first, first, mark + 1)
@@ -2742,7 +2614,7 @@ def race_abort_discard(s):
     s.send_read("c2", s.word(GOOD_SNR), tag=6, step=0)
     s.send_read("c3", w, tag=7, step=0, lead=("&",))
     mark = s.decode_end(1) + 9
-    abort_all_aimed(s, first, mark)
+    abort_aimed(s, first, mark)
     s.add("JOIN")
     s.add("CYCLE", "tready", first, mark + 2)
     s.add("CYCLE", "c3.first", "c2", 1, 2)
@@ -2798,10 +2670,8 @@ def race_abort_core(s):
         s.live_jobs(0)
         s.check_counters()
 
-    w, r = s.good()
     s.timeline_reset()
-    s.send_read("last", w, tag=3, step=0)
-    s.decoded("last", r["iterations"], s.expect_decode(3, r))
+    s.good_read("last", tag=3)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
