@@ -268,6 +268,13 @@ class Script:
     def timeline_reset(self):
         self.timeline.append("RESET")
 
+    def check_counters(self):
+        for name, addr in REG_CNT.items():
+            self.read(addr, self.counters[name])
+
+    def live_jobs(self, count):
+        self.read(REG["REG_STATUS"], field("STATUS_LIVE", count), REG["STATUS_LIVE_MASK"])
+
     # Common jobs
 
     def good_read(self, name, tag, most_iterations=2, profile=0):
@@ -289,12 +296,18 @@ class Script:
         r = self.decode(word, step)
         self.decoded(read, r["iterations"], self.expect_decode(tag, r, step=step))
 
-    def check_counters(self):
-        for name, addr in REG_CNT.items():
-            self.read(addr, self.counters[name])
+    def served_read(self, name, word, tag, step=1, last_step=1):
+        """A read at a later step that arrives whole with a good response and decodes."""
+        self.send_read(name, word, tag=tag, step=step, last_step=last_step)
+        self.response(tag)
+        self.decoded_step(name, word, tag=tag, step=step)
 
-    def live_jobs(self, count):
-        self.read(REG["REG_STATUS"], field("STATUS_LIVE", count), REG["STATUS_LIVE_MASK"])
+    def refused_page(self, name, tag, profile):
+        """A step-0 page naming a profile that is not valid."""
+        w, _ = self.good(1)
+        self.raw_page(name, w, header(tag, 0, profile=profile, epoch=self.epoch))
+        self.expect(tag, BAD_PROFILE, step=0, profile=profile)
+        self.packets_seen(limit=400)
 
     # Firmware
 
@@ -530,9 +543,7 @@ def jobs_read(s):
     s.counters["rsp_drop"] += 1
     s.add("WAIT", 20)
     s.live_jobs(1)
-    s.send_read("e1", w, tag=5, step=1, last_step=1)
-    s.response(5)
-    s.decoded_step("e1", w, tag=5, step=1)
+    s.served_read("e1", w, tag=5)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -661,9 +672,7 @@ def jobs_input(s):
     s.read(REG["REG_IRQ_STATUS"], REG["IRQ_PROTO_ERR"], REG["IRQ_PROTO_ERR"])
     s.read(REG_CNT["proto_err"], s.counters["proto_err"])
     s.live_jobs(1)
-    s.send_read("e2", live, tag=5, step=1, last_step=1)
-    s.response(5)
-    s.decoded_step("e2", live, tag=5, step=1)
+    s.served_read("e2", live, tag=5)
     s.packets_seen()
     s.write(REG["REG_IRQ_STATUS"], REG["IRQ_PROTO_ERR"])
     s.add("IRQ", 0)
@@ -682,10 +691,7 @@ def jobs_input(s):
     s.add("NOREQ")
 
     # A step-0 page naming a profile that is not valid
-    w, _ = s.good(1)
-    s.raw_page("f0", w, header(6, 0, profile=2, epoch=s.epoch))
-    s.expect(6, BAD_PROFILE, step=0, profile=2)
-    s.packets_seen(limit=400)
+    s.refused_page("f0", tag=6, profile=2)
     s.add("NOREQ")
     s.live_jobs(0)
     s.read(REG_CNT["proto_err"], s.counters["proto_err"])
@@ -738,9 +744,7 @@ def jobs_profile(s):
     s.read(REG["REG_PROF_ROWS"](0), rows, REG["PROF_ROWS_MASK"])
     s.read(REG["REG_PROF_DEG"](0, 0), degrees[0], REG["PROF_DEG_MASK"])
     s.read(REG["REG_PROF_ENTRY"](0, 1, 2), words[1][2], ENTRY_MASK)
-    s.send_read("a1", live, tag=1, step=1, last_step=1)
-    s.response(1)
-    s.decoded_step("a1", live, tag=1, step=1)
+    s.served_read("a1", live, tag=1)
     s.packets_seen()
     s.read(REG["REG_PROF_STATUS"](0), PROF_VALID, PROF_STATE_LIVE)
 
@@ -752,10 +756,7 @@ def jobs_profile(s):
     s.packets_seen()
     s.write(REG["REG_PROF_DEG"](1, 0), degrees[0])
     s.read(REG["REG_PROF_STATUS"](1), 0, PROF_FLAGS_LIVE)
-    w, _ = s.good(1)
-    s.raw_page("b1", w, header(3, 0, profile=1, epoch=s.epoch))
-    s.expect(3, BAD_PROFILE, step=0, profile=1)
-    s.packets_seen(limit=400)
+    s.refused_page("b1", tag=3, profile=1)
     s.read(REG["REG_PROF_STATUS"](0), PROF_VALID, PROF_FLAGS_LIVE)
 
     # Commit errors, one rule at a time, in slot 2
@@ -767,10 +768,7 @@ def jobs_profile(s):
         s.read(REG["REG_PROF_STATUS"](2), field("PROF_STATUS_ERR", code), PROF_STATE)
         s.read(REG["REG_IRQ_STATUS"], REG["IRQ_COMMIT_ERR"], IRQ_COMMIT)
         s.write(REG["REG_IRQ_STATUS"], REG["IRQ_COMMIT_ERR"])
-    w, _ = s.good(1)
-    s.raw_page("c0", w, header(4, 0, profile=2, epoch=s.epoch))
-    s.expect(4, BAD_PROFILE, step=0, profile=2)
-    s.packets_seen(limit=400)
+    s.refused_page("c0", tag=4, profile=2)
     s.add("NOREQ")
     s.live_jobs(0)
     s.read(REG_CNT["decode"], s.counters["decode"])
@@ -1221,9 +1219,7 @@ def race_timer(s):
     w = s.bad(1)
     s.failed_step0("b2", w, tag=2, limit=s.decode_end(1) + 50)
     s.write(REG["REG_READ_TIMEOUT"], 0)
-    s.send_read("b3", w, tag=2, step=1, last_step=1)
-    s.response(2)
-    s.decoded_step("b3", w, tag=2, step=1)
+    s.served_read("b3", w, tag=2)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -2020,9 +2016,7 @@ def jobs_epoch(s):
     w = s.bad(1)
     s.timeline_reset()
     s.failed_step0("c0", w, tag=5, limit=2000)
-    s.send_read("c1", w, tag=5, step=1, last_step=1)
-    s.response(5)
-    s.decoded_step("c1", w, tag=5, step=1)
+    s.served_read("c1", w, tag=5)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
@@ -2048,9 +2042,7 @@ def jobs_epoch(s):
     s.add("NOREQ")
     s.response(5, epoch=old)
     s.request(5, 2, limit=200)
-    s.send_read("d2", w, tag=5, step=2, last_step=2)
-    s.response(5)
-    s.decoded_step("d2", w, tag=5, step=2)
+    s.served_read("d2", w, tag=5, step=2, last_step=2)
     s.packets_seen()
     s.add("NOREQ")
     s.live_jobs(0)
