@@ -159,27 +159,27 @@ module tb_top;
 
   // Properties of the syndrome proof
   bind vy_synd_acc vy_synd_acc_check u_acc_check (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .squash_i   (squash_i),
-    .test_i     (s3_last_q),
-    .test_dpar_i(s3_dpar_q),
-    .acc_i      (acc_q),
-    .syn_valid_i(syn_valid_o),
-    .syn_zero_i (syn_zero_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .squash_i   (squash_i),
+      .test_i     (s3_last_q),
+      .test_dpar_i(s3_dpar_q),
+      .acc_i      (acc_q),
+      .syn_valid_i(syn_valid_o),
+      .syn_zero_i (syn_zero_o)
   );
 
   bind vy_sched_ctrl vy_sched_ctrl_check u_ctrl_check (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .dec_start_i      (dec_start_o),
-    .syn_valid_i      (syn_valid_i),
-    .syn_zero_i       (syn_zero_i),
-    .dec_end_valid_i  (dec_end_valid_o),
-    .dec_end_success_i(dec_end_o.success),
-    .busy_i           (busy_q),
-    .hold_i           (hold_q),
-    .hold_success_i   (hold_success_q)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .dec_start_i      (dec_start_o),
+      .syn_valid_i      (syn_valid_i),
+      .syn_zero_i       (syn_zero_i),
+      .dec_end_valid_i  (dec_end_valid_o),
+      .dec_end_success_i(dec_end_o.success),
+      .busy_i           (busy_q),
+      .hold_i           (hold_q),
+      .hold_success_i   (hold_success_q)
   );
 `else
   // A netlist keeps none of the signals that the cover points and proof checkers watch
