@@ -278,13 +278,16 @@ module tb_top;
   //   RSP label tag error epoch
   //   REQ label tag step [limit]
   //   NOREQ, WAIT cycles, AT label offset, MARK label, PKTS count [limit]
-  //   OUT 0|1, IRQ 0|1, AXIDELAY cycles, RESET cycles, JOIN, AFTER cycles action
-  //   CYCLE aw|w|b|ar|r|rsp|tready|event label offset [last_offset],
+  //   OUT 0|1|last, IRQ 0|1, AXIDELAY cycles, RESET cycles, JOIN, AFTER cycles action
+  //   CYCLE aw|w|b|ar|r|rsp|tready|status|event label offset [last_offset],
   //   ORDER packet packet..., REQREADY 0|1
   // CYCLE checks that the last transfer on a port, or a named event, fell in the cycle
   // of the label plus the offset, or up to the label plus last_offset. The label of CYCLE and AT can also be a port, and
-  // tready stands for the last cycle in which s_axis_tready_o rose. ORDER takes
-  // indices of expect.txt and checks that those packets arrived in that order.
+  // tready stands for the last cycle in which s_axis_tready_o rose. status is the last
+  // status-beat handshake on m_axis. ORDER takes indices of expect.txt and checks that
+  // those packets arrived in that order. OUT sets m_axis_tready_i from the cycle in
+  // which it runs. 0 holds every beat and last holds status beats only, so that a
+  // decode packet leaves its payload and keeps its status beat.
   logic [AxisW-1:0] page_beats[$];
   int background = 0;
   bit script_trace = 0;
@@ -372,6 +375,7 @@ module tb_top;
       "r": return r_cycle;
       "rsp": return u_chan.last_rsp_cycle;
       "tready": return tready_rise;
+      "status": return u_sink.status_cycle;
       default: return event_cycle(name);
     endcase
   endfunction
@@ -525,7 +529,10 @@ module tb_top;
                ));
       end
       "IRQ": if (irq !== (to_num(tokens[1]) != 0)) fail($sformatf("%s: irq_o is %b", where, irq));
-      "OUT": out_hold = to_num(tokens[1]) == 0;
+      "OUT": begin
+        out_hold_last = tokens[1] == "last";
+        out_hold = !out_hold_last && to_num(tokens[1]) == 0;
+      end
       "AFTER": begin
         line_t rest = tokens;
         repeat (int'(to_num(tokens[1]))) @(negedge clk);

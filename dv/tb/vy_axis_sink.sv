@@ -24,6 +24,7 @@ module vy_axis_sink
   longint                  first_beat = 0;
   bit                      first_seen = 0;
   int                      beats_accepted = 0;
+  longint                  status_cycle = -1;
 
   logic                    valid_q = '0;
   logic                    ready_q = '0;
@@ -40,6 +41,7 @@ module vy_axis_sink
   // Ready pattern: bursts of random density and, now and then, a long stall
   function automatic logic next_ready();
     if (out_hold) return 1'b0;
+    if (out_hold_last && tvalid_i === 1'b1 && tlast_i === 1'b1) return 1'b0;
     if (!out_ready_random) return 1'b1;
     if (stall_left > 0) begin
       stall_left--;
@@ -55,10 +57,11 @@ module vy_axis_sink
     return rnd(rng) % 100 < ready_percent;
   endfunction
 
-  // Driven just after the falling edge, sampled a moment later
+  // Ready is driven 1 ps after the falling edge, after any script action of that edge,
+  // so that an OUT action changes ready in the cycle in which it runs
   always @(negedge clk_i) begin
-    tready_o = next_ready();
     #1ps;
+    tready_o = next_ready();
     if (!rst_ni) begin
       if (tvalid_i !== 1'b0) fail("m_axis_tvalid_o not low during reset");
       valid_q = 1'b0;
@@ -108,6 +111,7 @@ module vy_axis_sink
       packet.nbeats = payload.size();
       packet.first_beat = first_beat;
       packet.last_beat = cycle;
+      status_cycle = cycle;
       vy_scoreboard::check_packet(packet, payload);
       packets_by_tag[packet.tag]++;
       payload.delete();

@@ -19,9 +19,11 @@ package vy_tb_pkg;
   bit in_gap_random = 0;
   bit out_ready_random = 0;
 
-  // Directed scripts: output ready held low on request, and named event cycles
+  // Directed scripts: output ready held low on request, for every beat or for status
+  // beats only, and named event cycles
   bit script_mode = 0;
   bit out_hold = 0;
+  bit out_hold_last = 0;
   longint events[string];
 
   // Read completions, in input stream order
