@@ -429,3 +429,70 @@ def test_status_only_packets_leave_in_end_order(one_job):
         packet.presented = packet.accepted = 501 + 2 * n
     model.check_status_order()
     assert model.errors == []
+
+
+def status_read(at, data):
+    return dict(addr=REG["REG_STATUS"], ar=at, r=at + 2, data=data, resp=0)
+
+
+@pytest.mark.parametrize("offset,count", [(-1, 1), (0, 0)])
+def test_live_job_ends_with_its_status_handshake(one_job, offset, count):
+    model = judge(one_job)
+    handshake = model.packets[0].accepted
+    live = REG["STATUS_LIVE_MASK"] & (count << REG["STATUS_LIVE_SHIFT"])
+    model.errors = []
+    model.reads = [status_read(handshake + offset, live)]
+    model.check_readback()
+    assert model.errors == []
+    model.reads = [status_read(handshake + offset, live ^ (1 << REG["STATUS_LIVE_SHIFT"]))]
+    model.check_readback()
+    assert any("STATUS reads" in e for e in model.errors)
+
+
+def irq_read(at, data):
+    return dict(addr=REG["REG_IRQ_STATUS"], ar=at, r=at + 2, data=data, resp=0)
+
+
+@pytest.mark.parametrize("offset", [-1, 0, 1])
+def test_packet_bit_rises_with_the_status_handshake(one_job, offset):
+    model = judge(one_job)
+    handshake = model.packets[0].accepted
+    seen = REG["IRQ_PACKET"] if offset >= 0 else 0
+    model.errors = []
+    model.reads = [irq_read(handshake + offset, seen)]
+    model.check_readback()
+    assert model.errors == []
+    model.reads = [irq_read(handshake + offset, seen ^ REG["IRQ_PACKET"])]
+    model.check_readback()
+    assert any("PACKET" in e for e in model.errors)
+
+
+@pytest.mark.parametrize("late,kept", [(-1, False), (0, False), (1, True), (2, True)])
+def test_packet_bit_against_a_clear(one_job, late, kept):
+    # The clear is accepted in a and executes in a + 1, the handshake falls in a + late
+    model = judge(one_job)
+    handshake = model.packets[0].accepted
+    accepted = handshake - late
+    model.writes = [dict(addr=REG["REG_IRQ_STATUS"], data=REG["IRQ_PACKET"], aw=accepted,
+                         w=accepted, b=accepted + 2, resp=0)]
+    model.errors = []
+    model.reads = [irq_read(accepted + 10, REG["IRQ_PACKET"] if kept else 0)]
+    model.check_readback()
+    assert model.errors == []
+    model.reads = [irq_read(accepted + 10, 0 if kept else REG["IRQ_PACKET"])]
+    model.check_readback()
+    assert any("PACKET" in e for e in model.errors)
+
+
+@pytest.mark.parametrize("offset,proto", [(-1, 1), (0, 0)])
+def test_tag_free_after_the_status_handshake(one_job, offset, proto):
+    # A step-0 page of the same tag accepted in the handshake cycle plus offset is taken
+    # one cycle later. Taken in the handshake cycle, it meets a live tag.
+    handshake = judge(one_job).packets[0].accepted
+    header = 3 | EPOCH << 14
+    first = handshake + offset
+    page = [f"IB {first} {header:05x}", f"IE {first + 71} {header:05x} 72"]
+    model = judge(one_job, extra=page)
+    assert model.counters["proto_err"].bounds(0, NEVER) == (proto, proto)
+    created = [job.created for job in model.jobs]
+    assert created[1:] == ([] if proto else [first + schedule.T_IN])
