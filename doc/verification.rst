@@ -27,8 +27,9 @@ test-top     ``dv/tb``             the whole block against the model: every pack
 ``make test`` runs all three and prints one combined count. The top-level testbench
 is module based: an AXI4-Lite master, a channel-controller model that serves strobe
 pages from vector files with random delays, and an output sink with random
-back-pressure or ready held high. Every run starts from random initial state
-(``+verilator+rand+reset+2``) with assertions on.
+back-pressure, ready held high, or ready held low for every beat or for status beats
+only. Every run starts from random initial state (``+verilator+rand+reset+2``) with
+assertions on.
 
 Running the suites
 ------------------
@@ -426,6 +427,20 @@ case                        purpose
                             or in Y_1 + 1 when M + 1 is Y_1. Two pages cannot wait for
                             the core together, because a decode holds the other channel
                             page up to its end decision
+``race_irq_packet``         the PACKET bit of ``IRQ_STATUS`` read one cycle before, in
+                            and one cycle after the handshake of a held status beat,
+                            after a decode packet's payload and alone, with ``irq_o``
+                            rising in the cycle after it. Then a W1C clear of PACKET
+                            accepted in cycle a meets a second status beat accepted in
+                            a - 1 to a + 2: the bit is kept from a + 1 on, so ``irq_o``
+                            is low in a + 2 except for a handshake in a + 1
+``race_live_release``       four waiting jobs on profiles 0 and 1 aborted together and
+                            their status beats let through one at a time: the live jobs
+                            of ``STATUS`` and ``PROF_STATUS`` read in the cycle before
+                            each handshake and in it, and only the second read misses
+                            the job. A step-0 page for a released tag taken in the
+                            handshake cycle meets a live tag (``CNT_PROTO_ERR``), and
+                            one taken a cycle later creates a job that decodes
 ==========================  ============================================================
 
 With six cases at a time on the shared 8-core machine, at a load of about 17, the
@@ -643,6 +658,15 @@ the cycle in which the port accepts the last beat of the read). Every case check
 a ``CYCLE`` line that the aimed transfer fell in the intended cycle, and where the
 document gives the cycles on either side of a rule another outcome, the case runs
 those cycles too.
+
+A status beat has no fixed cycle of its own, so the cases that aim at its handshake
+hold it at the output. The script's ``OUT`` action sets output ready from the cycle in
+which it runs, and ``OUT last`` holds only beats with TLAST, so that a decode packet
+leaves its payload and keeps its status beat. ``race_irq_packet`` and
+``race_live_release`` raise ready for one cycle, well after the beat is presented, and
+the ``status`` label of ``CYCLE`` checks that the handshake fell in that cycle. The
+reads around a handshake are aimed as in ``race_counter_read``, one per handshake, and
+the runs take turns with the offsets.
 
 Two read timers of jobs whose end decisions are one decode apart only reach their limit
 together when the older one is frozen for the whole gap. ``race_timer_together`` and

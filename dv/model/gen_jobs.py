@@ -53,7 +53,7 @@ def with_entry_field(word, name, value):
 
 
 # Port names that CYCLE and AT take in place of a label
-PORTS = ("aw", "w", "b", "ar", "r", "rsp", "tready")
+PORTS = ("aw", "w", "b", "ar", "r", "rsp", "tready", "status")
 
 SUCCESS, FAIL, ABORTED, TIMEOUT, READ_ERROR, INPUT_ERROR, BAD_PROFILE = range(7)
 BEATS = 72
@@ -2808,6 +2808,201 @@ def race_abort_core(s):
     s.check_counters()
 
 
+# Status beats held at the output and let through one at a time. OUT runs are started
+# this many cycles ahead of the aimed handshake, so that reads and checks can be aimed
+# at the cycles before it.
+PULSE_LEAD = 8
+
+# A decode packet's first beat leaves at Y + 2. Its status beat is let through this
+# many cycles after the last payload beat would leave with ready held high, so that
+# it surely waits by then.
+STATUS_MARGIN = 30
+
+# Cycles from the abort of the waiting jobs to the first handshake, and between
+# handshakes
+FIRST_STATUS = 40
+STATUS_GAP = 12
+
+
+def pulse(s, label, at, hold=0, checks=()):
+    """Output ready high in the one cycle at cycles after the label and held with hold
+    from the next cycle. checks holds (offset, level) pairs of irq_o, checked in the
+    cycles at + offset."""
+    s.add("AT", label, at - PULSE_LEAD)
+    s.add(*delayed(PULSE_LEAD), "OUT", 1)
+    s.add(*delayed(PULSE_LEAD + 1), "OUT", hold)
+    for offset, level in checks:
+        s.add(*delayed(PULSE_LEAD + offset), "IRQ", int(level))
+
+
+def race_irq_packet(s):
+    """The PACKET bit of IRQ_STATUS takes the handshake of a status beat, which the
+    output moves by holding ready low. In the first runs a decode packet leaves its
+    payload and its status beat waits up to a one-cycle pulse of ready, with a read of
+    IRQ_STATUS accepted one cycle before the handshake, in it and one cycle after. irq_o
+    rises in the cycle after the handshake.
+
+    Then two waiting jobs are aborted together and their status-only packets are let
+    through one at a time. The first handshake is read as above. A W1C write of PACKET
+    accepted in cycle a executes in a + 1 and clears the events before it, and the
+    second handshake falls in a - 1 to a + 2. It is kept from a + 1 on, so irq_o is low
+    in a + 2 unless the handshake falls in a + 1, and high again in a + 3 for one in
+    a + 2."""
+    s.begin(epoch=5, iter_max=[1, 10, 10])
+    packet, status = REG["IRQ_PACKET"], REG["REG_IRQ_STATUS"]
+    s.write(REG["REG_IRQ_ENABLE"], packet)
+    beats = s.profile.payload_symbols // 32
+
+    # Status beat of a decode packet
+    for n, offset in enumerate(AROUND):
+        tag = 1 + n
+        s.timeline_reset()
+        s.write(status, packet)
+        s.read(status, 0, packet)
+        s.add("OUT", "last")
+        w, r = s.good(1)
+        read = s.send_read(f"d{n}", w, tag=tag, step=0)
+        s.decoded(read, r["iterations"], s.expect_decode(tag, r))
+        at = s.decode_end(r["iterations"]) + 2 + beats + STATUS_MARGIN + 3 * n
+        pulse(s, read, at, "last", ((0, 0), (1, 1)))
+        read_aimed(s, read, at + offset, status, packet if offset >= 0 else 0, packet)
+        s.add("JOIN")
+        s.add("CYCLE", "status", read, at)
+        s.add("OUT", 1)
+        s.packets_seen()
+        s.read(status, packet, packet)
+
+    # Status-only packets, the second one racing a W1C write
+    runs = ((-1, -1), (0, 0), (1, -1), (2, 0))
+    for n, (late, offset) in enumerate(runs):
+        tags = (4 + n, 20 - n)
+        s.timeline_reset()
+        s.write(status, packet)
+        s.read(status, 0, packet)
+        for tag in tags:
+            read = s.send_read(f"w{n}.{tag}", s.bad(1), tag=tag, step=0, last_step=1)
+            s.decoded(read, 1)
+        for tag in tags:
+            s.request(tag, 1)
+        s.add("OUT", 0)
+        s.write(REG["REG_ABORT"], REG["ABORT_ALL"])
+        packets = [s.expect(tag, ABORTED, step=1) for tag in sorted(tags)]
+        mark = s.label(f"w{n}")
+        s.add("MARK", mark)
+
+        first = FIRST_STATUS + n
+        pulse(s, mark, first, 0, ((0, 0), (1, 1)))
+        read_aimed(s, mark, first + offset, status, packet if offset >= 0 else 0, packet)
+        s.add("JOIN")
+        s.add("CYCLE", "status", mark, first)
+
+        cleared = first + STATUS_GAP
+        kept = late >= EXECUTE
+        pulse(s, mark, cleared + late, 0,
+              ((1 - late, 1), (2 - late, late == EXECUTE), (3 - late, kept)))
+        s.add("AXIDELAY", 0)
+        s.add("AT", mark, cleared)
+        s.write(status, packet)
+        aimed(s, mark, cleared)
+        s.add("JOIN")
+        s.add("AXIDELAY", AXI_DELAY)
+        s.add("CYCLE", "status", mark, cleared + late)
+        s.read(status, packet if kept else 0, packet)
+
+        s.add("OUT", 1)
+        s.packets_seen()
+        s.add("ORDER", *packets)
+        for tag in tags:
+            s.response(tag)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def live_reads(spans, at, profile=None):
+    """Live jobs that a read accepted in cycle at sees, of one profile or of all. A job
+    counts from its creation cycle to the cycle before its status handshake."""
+    return sum(1 for created, ended, slot in spans
+               if created <= at < ended and profile in (None, slot))
+
+
+def race_live_release(s):
+    """The live jobs of STATUS and PROF_STATUS drop in the cycle of the handshake of a
+    job's status beat, and its tag is free from the next cycle. Four jobs on profiles 0
+    and 1 wait for step-1 reads and are aborted together, and their status-only packets
+    are let through one at a time, lowest tag first. Every handshake gets one read per
+    run, STATUS and PROF_STATUS in turn, in the cycle before it or in it.
+
+    In each run a step-0 page for the tag of one released job has its first beat taken
+    in the cycle of that job's handshake, where the tag is still live (a step-0 page
+    with a live tag, counted in CNT_PROTO_ERR), or one cycle later, where it creates a
+    new job that decodes."""
+    s.begin(epoch=10, iter_max=[1, 10, 10])
+    s.load_profile(1)
+    s.commit_good(1)
+    jobs = ((3, 0), (6, 1), (11, 0), (14, 1))
+    live = REG["STATUS_LIVE_MASK"]
+    runs = ((-1, 0, 0), (0, 0, 0), (-1, 1, 1), (0, 1, 1))
+    for n, (offset, turn, reused) in enumerate(runs):
+        s.timeline_reset()
+        for tag, slot in jobs:
+            read = s.send_read(f"l{n}.{tag}", s.bad(1), tag=tag, step=0, profile=slot,
+                               last_step=1)
+            s.decoded(read, 1, profile=slot)
+        for tag, _ in jobs:
+            s.request(tag, 1)
+        s.live_jobs(len(jobs))
+        s.add("OUT", 0)
+        s.write(REG["REG_ABORT"], REG["ABORT_ALL"])
+        packets = [s.expect(tag, ABORTED, step=1, profile=slot) for tag, slot in jobs]
+        mark = s.label(f"l{n}")
+        s.add("MARK", mark)
+
+        # Page for a released tag, which gets a new job from the cycle after the handshake
+        handshakes = [FIRST_STATUS + STATUS_GAP * k for k in range(len(jobs))]
+        tag, slot = jobs[reused]
+        taken = handshakes[reused] + offset + 1
+        spans = [(-1, at, profile) for at, (_, profile) in zip(handshakes, jobs)]
+        page = f"l{n}.new"
+        w, r = s.good(1)
+        s.send_read(page, w, tag=tag, step=0, profile=slot, lead=delayed(taken - TAKE))
+        if offset == 0:
+            spans.append((taken, float("inf"), slot))
+            s.decoded(page, r["iterations"], s.expect_decode(tag, r, profile=slot),
+                      profile=slot)
+        else:
+            s.counters["proto_err"] += 1
+
+        # One read per handshake, STATUS and PROF_STATUS in turn
+        for k, at in enumerate(handshakes):
+            pulse(s, mark, at)
+            read_at = at + offset
+            if (k + turn) % 2 == 0:
+                read_aimed(s, mark, read_at, REG["REG_STATUS"],
+                           field("STATUS_LIVE", live_reads(spans, read_at)), live)
+            else:
+                profile = jobs[k][1]
+                read_aimed(s, mark, read_at, REG["REG_PROF_STATUS"](profile),
+                           PROF_VALID | field("PROF_STATUS_LIVE",
+                                              live_reads(spans, read_at, profile)),
+                           PROF_FLAGS_LIVE)
+            s.add("CYCLE", "status", mark, at)
+        s.add("JOIN")
+        s.add("CYCLE", f"{page}.first", mark, taken - TAKE)
+
+        s.add("OUT", 1)
+        s.packets_seen()
+        s.add("ORDER", *packets)
+        for tag, _ in jobs:
+            s.response(tag)
+        proto = REG["IRQ_PROTO_ERR"]
+        s.read(REG["REG_IRQ_STATUS"], proto if offset < 0 else 0, proto)
+        s.write(REG["REG_IRQ_STATUS"], proto)
+        s.live_jobs(0)
+        s.check_counters()
+    s.add("NOREQ")
+
+
 SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs_timer, jobs_input,
                                      jobs_profile, jobs_reset, jobs_request_order,
                                      jobs_request_age, race_axil, race_profile,
@@ -2824,7 +3019,8 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      jobs_epoch, jobs_irq, race_cfg_itermax, race_cfg_gamma,
                                      race_cfg_llr, race_cfg_ofs, race_cfg_ctrl,
                                      race_timer_freeze, race_counter_read, race_counter_wait,
-                                     race_abort_discard, race_abort_core)}
+                                     race_abort_discard, race_abort_core,
+                                     race_irq_packet, race_live_release)}
 
 
 def main():
