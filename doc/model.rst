@@ -422,7 +422,9 @@ frozen by a conversion, a page of another job or a cleared enable, a limit writt
 below the count expires at once, an abort mark falls next to the decode start or the
 end decision, a step-0 wait limit expires in the cycle in which the read completes or
 one cycle earlier, discards take their turns, a counter read and a ``STATUS`` read
-meet their events in the cycle of their acceptance, a ``GAMMA`` or offsets write meets
+meet their events in the cycle of their acceptance, a ``STATUS`` read, the
+``IRQ_STATUS`` PACKET bit and a W1C clear meet the handshake of a status beat, a
+step-0 page taken in that cycle still meets a live tag, a ``GAMMA`` or offsets write meets
 the cycle in which it is taken, and a request presented before its job was aborted
 leaves after a new job has taken the tag. Another test expects an abort accepted in
 cycle a to reach a job created in a + 1 or in a + 2, the cycle of its mark, and not

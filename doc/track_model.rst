@@ -195,3 +195,6 @@ response, a ready or a response one cycle early, a wrong register value) that mu
 fail, as must empty and truncated traces and sample indices in hex.
 ``tests/test_track_quality.py`` checks the drift model, the target verdicts on
 hand-made reads and the short quality run.
+``tests/test_track_blocks.py`` runs the model at 5 blocks: results, events and lookups
+for blocks past the table change no word, and a valley operation takes the slot next
+to the end of a sweep.
