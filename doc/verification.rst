@@ -1286,32 +1286,29 @@ under a memory limit (``prlimit --as=10000000000 make gate-smoke``).
 Results
 ~~~~~~~
 
-The netlist below is of the RTL of release 1.0 with the ``vy_rotate`` fix, before the
-storage of ``vy_synd`` and ``vy_sched_tables`` moved to RAM. The smoke case and the
-two soft cases (``make gate-soft``, cases ``gate/gate_soft_default`` and
-``gate/gate_soft_worn`` in ``dv/tests/cases/gate``) ran on one build with three jobs,
-beside other runs on the shared machine.
+The netlist below is of the RTL of this repository as it stands. ``make gate`` ran the reset checks, the smoke case and the two soft
+cases (``make gate-soft``, cases ``gate/gate_soft_default`` and ``gate/gate_soft_worn``
+in ``dv/tests/cases/gate``) one after the other, the three cases on one build with
+three jobs, beside a layout and other runs on the shared machine.
 
 ==================  =====================================================  ======================
 run                 result                                                 make target
 ==================  =====================================================  ======================
-build               1,273 s (``vy_cnp_lane`` 138 s, ``vy_vnp_lane`` 46 s,  ``make gate-smoke``
-                    ``tb_top`` 1,089 s)
+build               670 s (``vy_cnp_lane`` 91 s, ``vy_vnp_lane`` 35 s,     ``make gate-smoke``
+                    ``tb_top`` 544 s)
 smoke               PASS, 4 of 4 packets bit-exact, latency checked on 4    ``make gate-smoke``
-                    packets with 0 cycles off, simulated in 430 s
+                    packets with 0 cycles off, simulated in 135 s
 step 2, default     PASS, 2 of 2 packets bit-exact, latency checked on 2    ``make gate-soft``
-profile             packets with 0 cycles off, simulated in 665 s
+profile             packets with 0 cycles off, simulated in 333 s
 soft steps, worn    PASS, 2 of 2 packets bit-exact, latency checked on 2    ``make gate-soft``
-profile             packets with 0 cycles off, simulated in 660 s
+profile             packets with 0 cycles off, simulated in 333 s
 reset, top          PASS, 227 and 79 cycles checked (``top``,              ``make gate-reset-top``
                     ``top_x_data``)
 reset, lanes        PASS, 107 and 105 cycles checked                       ``make gate-reset-cnp``,
                                                                            ``make gate-reset-vnp``
 ==================  =====================================================  ======================
 
-The whole ``make gate-reset`` took 13 min 37 s of wall time on the loaded machine (5
-min 3 s of CPU time). The storage moves have not been synthesized yet, so no
-gate-level case has run on the RTL of this repository as it stands.
+The whole ``make gate`` took 24 min 25 s of wall time, at a peak of 3.4 GiB.
 
 The rotator fault
 ~~~~~~~~~~~~~~~~~

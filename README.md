@@ -139,14 +139,14 @@ come from one `.ci/run` on the RTL of this release.
 | lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 11.8 minutes (710 s) in the `.ci/run` above, on coverage builds, above the target | `make lint elab test` |
 | size of the RTL | 7,000 to 9,500 lines, a guide only | 8,812 lines of SystemVerilog in `rtl/` outside `rtl/track` (`wc -l rtl/*/*.sv rtl/*/*.svh`), and 2,255 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
-| cells of the whole design | 0.7 to 1 million | 1,324,433 cells, 280,400 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM) | `make synth` |
+| cells of the whole design | 0.7 to 1 million | 1,321,008 cells, 279,400 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The top took 34 minutes of the run beside other runs | `make synth` |
 | macros | about 280 register files and 32 RAMs | 305 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
-| setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | +202.1 ps (TNS 0), hold +54.8 ps; worst path from the abort valid of `vy_regs_file` to a read address of a `vy_cnp_lane` buffer | `make synth` |
+| setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | +352.5 ps (TNS 0), hold +54.8 ps; worst path from the read-response port `rd_rsp_i` through `vy_rrc` to the long-page flag of `vy_ingest_strobe` | `make synth` |
 | synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass | `make gate-reset-top` |
 | the same with X on every data input while its valid is low | pass | pass | `make gate-reset-top` |
 | each lane netlist alone leaves reset from X with its macro enables, buffer addresses and valids known | pass | pass for `vy_cnp_lane` and `vy_vnp_lane` | `make gate-reset-cnp`, `make gate-reset-vnp` |
-| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (built in 628 s beside other runs, simulated in 102 s) | `make gate-smoke` |
-| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 305 and 320 s | `make gate-soft` |
+| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (built in 670 s beside other runs, simulated in 135 s) | `make gate-smoke` |
+| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 333 s each. `make gate` took 24.4 minutes in all, at a peak of 3.4 GiB | `make gate-soft` |
 | `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized | `make gate-smoke` |
 | `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 18,482 cells and 4 macros on 7,116 um2, 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
 | `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 8,243 cells and 5 macros on 4,602 um2, 0 unrouted nets, 0 router DRC violations, setup +952.1 ps (WC) and +1,177.3 ps (BC), hold +21.1 ps (WC) and +5.1 ps (BC), 35 minutes, 3.1 GiB | `make pnr PNR_UNITS=vy_regs` |
@@ -246,20 +246,12 @@ specification, at both noise levels (see the known issues).
 
 ## Known issues
 
-- The design is 1,324,433 cells in `make synth` against the planned 0.7 to 1 million.
+- The design is 1,321,008 cells in `make synth` against the planned 0.7 to 1 million.
   The 16 `vy_cnp_lane` instances take 743,488 (26,000 in their three ECNs and 20,000
   in the lane's delay lines and coefficient logic each), the 16 `vy_vnp_lane` 270,672
-  and `vy_ingest` 117,470, of which 91,810 are its sixteen lane selectors. Before the
+  and `vy_ingest` 122,181, of which 95,104 are its sixteen lane selectors. Before the
   storage of `vy_synd` and `vy_sched_tables` moved to RAM the design was 1,570,664
   cells.
-- The synthesis and gate-level figures are of the netlist of the RTL before two later
-  changes to `vy_rrc`: its request and completion FIFOs keep a distance from the head
-  per tag instead of matching ranks over every slot, and its timer limits are compared
-  next to the choice of the expiring job. `make synth SYNTH_TOP=vy_rrc` gives the
-  changed unit 29,189 cells against 38,932, with setup slack +222.9 ps. The changed
-  RTL passes the whole top-level suite and the `vy_rrc` proof, and the FIFO was
-  checked against the old one by a full equivalence proof at 4 tags and 2 million
-  random cycles at 32 tags, but no gate-level case has run on it.
 - The write mask of `fakeregfile_128x64` is driven active high, as the simulation
   model reads it. Neither the LEF nor the Liberty file of the platform states its
   polarity.
