@@ -154,7 +154,7 @@ come from one `.ci/run` on the RTL of this release.
 | `vy_ingest_llr` (the LLR conversion of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 25,319 cells on 6,193 um2 at 53 % utilization, 0 unrouted nets, 0 router DRC violations, setup +1,235.1 ps (WC) and +1,610.0 ps (BC), hold +38.1 ps (WC) and +60.9 ps (BC), 2 hours 7 minutes beside other runs, 6.4 GiB | `make pnr PNR_UNITS=vy_ingest_llr` |
 | `vy_ingest_strobe` (strobe collection, strobe-count memory and conversion control of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 6,189 cells and 6 macros on 7,667 um2 at 32 % utilization, 0 unrouted nets, 0 router DRC violations, setup +616.2 ps (WC) and +1,063.2 ps (BC), hold +48.7 ps (WC) and +12.8 ps (BC), 12 minutes, 5.0 GiB. The first attempt at 50 % utilization stopped in macro placement, which found no tiling for the six macros | `make pnr PNR_UNITS=vy_ingest_strobe` |
 | `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. On the RTL with the distance-based request FIFO, at 40 % utilization with cell padding: 30,995 cells placed on a 100.3 um square die, global routing at 17.9 % of the tracks without overflow, setup -14.1 ps at WC after global routing (`cfg_i` to `job_release_prof_o`, port to port). We stopped it 10 % into the first pass of detailed routing at 4.8 GB, when the machine ran short of memory. The two earlier misses are in the known issues | `make pnr PNR_UNITS=vy_rrc` |
-| `vy_cnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. A third run on 3 threads, beside other runs, placed 46,636 cells at 49 % utilization and reached 30 % of the first pass of detailed routing with 4,666 violations at 9.0 GB after 2 hours 34 minutes, where we stopped it at the end of the working time. The two earlier misses are in the known issues | `make pnr PNR_UNITS=vy_cnp_lane` |
+| `vy_cnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. A fourth run, with 8 threads to global routing and 5 in detailed routing and two small layouts beside it, placed 46,636 cells at 49 % utilization, closed setup after global routing with +988.9 ps, and reached global routing in 58 minutes. Detailed routing left 22,694 violations after its first pass and 5,305 after its second (2,664 of them end-of-line keep-out on M2), at a peak of 14.9 GB, and we stopped it at the start of the third pass after 1 hour 29 minutes of detailed routing, to free the machine for the CI run | `make pnr PNR_UNITS=vy_cnp_lane` |
 | `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed at clock tree synthesis: 1,497 cells and 11 macros at 35 % utilization, hold -138 ps at 482 endpoints after the clock tree (the macros' clock arrives about 220 ps late), and the flow stopped at its limit of hold buffers at -80.4 ps | `make pnr PNR_UNITS=vy_mem_bank` |
 | `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. 21,265 cells and 14 macros at 51.6 % utilization, global routing without overflow, setup +649.5 ps and hold +0.2 ps after global routing, 6,975 violations after the first pass of detailed routing (on M2 mostly end-of-line keep-out). We stopped it 10 % into the second pass at 6.8 GiB, when the machine ran short of memory | `make pnr PNR_UNITS=vy_sched` |
 | `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run | `make pnr PNR_UNITS=vy_rotate` |
@@ -281,11 +281,15 @@ specification, at both noise levels (see the known issues).
   is not known. It also had -14.1 ps of setup at WC after global routing on the
   combinational path from `cfg_i` to `job_release_prof_o`.
 - `vy_cnp_lane` (46,636 cells) has not routed. It places at 49 % utilization and global
-  routing uses 23 % of the tracks without overflow, but detailed routing needs more
-  than the memory the shared machine had free beside the other runs. The out-of-memory
-  killer stopped it twice halfway through the first pass, and a third run on 3 threads
-  was stopped at 30 % of the first pass, with 4,666 violations at 9.0 GB. A machine with
-  about 16 GB free for one layout would show whether it closes.
+  routing uses 23 % of the tracks without overflow. The out-of-memory killer stopped
+  two runs halfway through the first pass of detailed routing, and a third on 3
+  threads was stopped at 30 % of the first pass. A fourth run, with 5 threads in
+  detailed routing and 14.9 GB at its peak, went from 22,694 violations after the
+  first pass to 5,305 after the second, most of them end-of-line keep-out and spacing
+  on M2 as in `vy_rrc` and `vy_sched`, and was stopped at the start of the third for
+  the end of the working time. The falling count suggests the router may close with
+  more passes, and the lower utilization and cell padding that the layouts of `vy_rrc`
+  and `vy_sched` use were not tried on the lane.
 - `vy_sched` was stopped in the second pass of detailed routing with 6,975 violations
   after the first, mostly end-of-line keep-out on M2 as in `vy_rrc`.
 - A unit placed alone keeps 20 % of the period on each side of its ports, not the 30 %
