@@ -54,6 +54,17 @@ ifeq ($(DESIGN_NAME),vy_mem_bank)
 export CORE_UTILIZATION = 35
 endif
 
+# vy_sched at the 50 % default placed its cells at about 55 % density all over the
+# band between its two rows of macros, and detailed routing stopped on M2 end-of-line
+# keep-out at their pins, so it is given the room and padding of vy_rrc below.
+ifeq ($(DESIGN_NAME),vy_sched)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.65
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+export GPL_ROUTABILITY_DRIVEN = 1
+endif
+
 # The read rotator (lane words of the posterior and channel list) has more ports
 # than a die at 50 % utilization can hold, so its die is sized for the pins
 ifeq ($(DESIGN_NICKNAME),vy_rotate)
