@@ -49,9 +49,17 @@ endif
 # Units of vy_mem and vy_sched laid out on their own
 
 # A memory bank is almost all macro area, so its core leaves room for the channels
-# between its eleven macros and their halos
+# between its eleven macros and their halos.
+# Its clock tree reaches the macro clock pins about 200 ps after the port, well after
+# the earliest input data, so most macro data pins need a chain of hold buffers. The
+# stock repair after CTS stops at its buffer limit, so it is skipped and
+# syn/cts_hold.tcl runs it again with a higher limit. The margin covers legalization
+# and routed parasitics.
 ifeq ($(DESIGN_NAME),vy_mem_bank)
 export CORE_UTILIZATION = 35
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(VY_ROOT)/syn/cts_hold.tcl
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # vy_sched at the 50 % default placed its cells at about 55 % density all over the
