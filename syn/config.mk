@@ -109,12 +109,19 @@ export VERILOG_TOP_PARAMS = Width 112 Reverse 1
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 120 120
 export CORE_AREA = 5 5 115 115
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(VY_ROOT)/syn/cts_hold.tcl
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # vy_mem_pipe has about 4,000 ports, mostly the C2V lists in and out of its delay
-# line, so its die is sized for the pins as well
+# line, so its die is sized for the pins as well. Both units have flops fed straight
+# from their ports, which need hold buffers as the macro pins of vy_mem_bank do.
 ifeq ($(DESIGN_NICKNAME),vy_mem_pipe)
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 130 130
 export CORE_AREA = 5 5 125 125
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(VY_ROOT)/syn/cts_hold.tcl
+export HOLD_SLACK_MARGIN = 20
 endif
