@@ -156,7 +156,7 @@ come from one `.ci/run` on the RTL of this release.
 | `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. On the RTL with the distance-based request FIFO, at 40 % utilization with cell padding: 30,995 cells placed on a 100.3 um square die, global routing at 17.9 % of the tracks without overflow, setup -14.1 ps at WC after global routing (`cfg_i` to `job_release_prof_o`, port to port). We stopped it 10 % into the first pass of detailed routing at 4.8 GB, when the machine ran short of memory. The two earlier misses are in the known issues | `make pnr PNR_UNITS=vy_rrc` |
 | `vy_cnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. A fourth run, with 8 threads to global routing and 5 in detailed routing and two small layouts beside it, placed 46,636 cells at 49 % utilization, closed setup after global routing with +988.9 ps, and reached global routing in 58 minutes. Detailed routing left 22,694 violations after its first pass and 5,305 after its second (2,664 of them end-of-line keep-out on M2), at a peak of 14.9 GB, and we stopped it at the start of the third pass after 1 hour 29 minutes of detailed routing, to free the machine for the CI run | `make pnr PNR_UNITS=vy_cnp_lane` |
 | `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed at clock tree synthesis: 1,497 cells and 11 macros at 35 % utilization, hold -138 ps at 482 endpoints after the clock tree (the macros' clock arrives about 220 ps late), and the flow stopped at its limit of hold buffers at -80.4 ps | `make pnr PNR_UNITS=vy_mem_bank` |
-| `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. 21,265 cells and 14 macros at 51.6 % utilization, global routing without overflow, setup +649.5 ps and hold +0.2 ps after global routing, 6,975 violations after the first pass of detailed routing (on M2 mostly end-of-line keep-out). We stopped it 10 % into the second pass at 6.8 GiB, when the machine ran short of memory | `make pnr PNR_UNITS=vy_sched` |
+| `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed after two attempts. The second, at 40 % utilization with cell padding and routability-driven placement, placed 21,896 cells and 14 macros on a 129.4 um square die (41.4 %), routed globally without overflow (M2 at 24.2 %) with setup +567.9 ps (WC) and +1,142.5 ps (BC) and hold +56.7 ps (WC) and +22.1 ps (BC), and left 6,100 violations after the first pass of detailed routing (2,877 end-of-line keep-out on M2), against 6,975 in the first attempt at 51.6 %. It was stopped 40 % into the second pass at 4,545 violations and 7.9 GiB, when the machine ran short of memory | `make pnr PNR_UNITS=vy_sched` |
 | `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run | `make pnr PNR_UNITS=vy_rotate` |
 | `vy_synd_prod`, `vy_synd_acc`, `vy_synd_dec` and `vy_synd_out` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run | `make pnr PNR_UNITS=...` |
 | every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed: `vy_vnp_lane`, `vy_regs`, `vy_sel6of16`, `vy_ingest_llr` and `vy_ingest_strobe` pass, so every cell of `vy_ingest` is in a routed layout, `vy_mem_bank` missed once, `vy_rrc`, `vy_cnp_lane` and `vy_sched` were stopped, and five units have not been run | `make pnr` |
@@ -290,8 +290,11 @@ specification, at both noise levels (see the known issues).
   the end of the working time. The falling count suggests the router may close with
   more passes, and the lower utilization and cell padding that the layouts of `vy_rrc`
   and `vy_sched` use were not tried on the lane.
-- `vy_sched` was stopped in the second pass of detailed routing with 6,975 violations
-  after the first, mostly end-of-line keep-out on M2 as in `vy_rrc`.
+- `vy_sched` misses place and route after two attempts. Both left about 2,900
+  end-of-line keep-out violations on M2 after the first pass of detailed routing,
+  at 51.6 % and at 41.4 % utilization with cell padding, so the violations do not come
+  from crowded cells. Neither run kept the router's DRC report, so where they sit is
+  not known.
 - A unit placed alone keeps 20 % of the period on each side of its ports, not the 30 %
   of the whole design, because with 30 % the combinational port-to-port paths of
   `vy_rrc` (`cfg_i` to `event_o`) failed by 155.7 ps.
