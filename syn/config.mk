@@ -80,3 +80,12 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export GPL_ROUTABILITY_DRIVEN = 1
 endif
+
+# Submodules of vy_synd laid out on their own
+
+# vy_synd_out has 454 ports for about 150 um2 of cells, so its die is sized for the pins
+ifeq ($(DESIGN_NAME),vy_synd_out)
+export CORE_UTILIZATION =
+export DIE_AREA  = 0 0 32 32
+export CORE_AREA = 2 2 30 30
+endif
