@@ -89,3 +89,9 @@ export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 32 32
 export CORE_AREA = 2 2 30 30
 endif
+
+# With their halos the eight register-file macros of vy_synd_dec would cover 60 %
+# of a core at 50 % utilization, so the core is larger to leave the macro placer room
+ifeq ($(DESIGN_NAME),vy_synd_dec)
+export CORE_UTILIZATION = 35
+endif
