@@ -125,3 +125,18 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(VY_ROOT)/syn/cts_hold.tcl
 export HOLD_SLACK_MARGIN = 20
 endif
+
+# Submodules of vy_synd laid out on their own
+
+# vy_synd_out has 454 ports for about 150 um2 of cells, so its die is sized for the pins
+ifeq ($(DESIGN_NAME),vy_synd_out)
+export CORE_UTILIZATION =
+export DIE_AREA  = 0 0 32 32
+export CORE_AREA = 2 2 30 30
+endif
+
+# With their halos the eight register-file macros of vy_synd_dec would cover 60 %
+# of a core at 50 % utilization, so the core is larger to leave the macro placer room
+ifeq ($(DESIGN_NAME),vy_synd_dec)
+export CORE_UTILIZATION = 35
+endif
