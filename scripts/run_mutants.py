@@ -278,13 +278,14 @@ class Builder:
             start = time.monotonic()
             code, output = run(command, source, self.timeout + timeout, log, self.env)
             seconds = time.monotonic() - start
-        built = re.search(r"^build: built in (\d+) s", output, re.M)
+        # The tracker runner names the Blocks value of each build it makes
+        built = re.search(r"^build(?: Blocks=\d+)?: built in (\d+) s", output, re.M)
         build_seconds = float(built.group(1)) if built else seconds
         if code is None:
             return "error", f"ran out of {self.timeout + timeout} s", build_seconds, 0.0
         if not built:
-            build_log = tree / "track_build" / name / "build.log"
-            text = build_log.read_text(errors="replace") if build_log.is_file() else output
+            build_logs = sorted((tree / "track_build" / name).glob("build*.log"))
+            text = "".join(log.read_text(errors="replace") for log in build_logs) or output
             verilator_error = next((line for line in text.splitlines()
                                     if line.startswith("%Error") and "Exiting due to" not in line), "")
             if verilator_error:
