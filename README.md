@@ -266,12 +266,16 @@ specification, at both noise levels (see the known issues).
   `vy_ingest`. The write rotator of `vy_mem` (16,337
   cells at `Width` 112) and the 26,488 cells of `vy_mem`'s own logic outside its banks
   and rotators are in no layout unit.
-- The layout of one `vy_mem` bank misses hold at clock tree synthesis. Its port pins
-  drive the macros' data and address pins directly, the macros' clock arrives about
-  220 ps after the ideal clock once the tree is built, and the 5 % minimum input delay
-  of `syn/constraint.sdc` cannot cover that. Inside `vy_mem` these pins are fed by
-  flops on the same tree. A bank laid out alone would need a minimum input delay that
-  models those flops, or room for more hold buffers than the flow allows.
+- Units laid out alone whose ports drive flops or macro pins directly meet hold only
+  with long chains of hold buffers. After clock tree synthesis their clock arrives
+  200 to 250 ps after the ideal clock, and the 5 % minimum input delay of
+  `syn/constraint.sdc` covers only 118 ps of it. Inside the design these pins are fed
+  by flops on the same tree, so the chains are an artefact of laying a unit out alone.
+  The constraint is kept, and the layouts of `vy_mem_bank`, `vy_mem_pipe` and both
+  rotators skip the flow's hold repair after clock tree synthesis and run it again from
+  `syn/cts_hold.tcl` with room for more buffers: 1,928 for one bank, 18,316 for
+  `vy_mem_pipe` and 12,665 for the write rotator. A minimum input delay that models the
+  driving flops would remove them.
 - `vy_rrc` missed place and route twice before its FIFOs changed. At the flow's 50 %
   utilization the router still had 6,911 violations in its second pass when the
   out-of-memory killer stopped it at 11.3 GB. At 30 % utilization and a placement
@@ -282,7 +286,9 @@ specification, at both noise levels (see the known issues).
   the worst bin from 548 to 337 pins at 40 % utilization with cell padding, but the
   layout on that RTL was stopped in detailed routing, so whether the router now closes
   is not known. It also had -14.1 ps of setup at WC after global routing on the
-  combinational path from `cfg_i` to `job_release_prof_o`.
+  combinational path from `cfg_i` to `job_release_prof_o`. The release of a tag now
+  tests the registered job state, which removes that path, and no layout of that RTL
+  has reached global routing.
 - `vy_cnp_lane` (46,636 cells) has not routed. It places at 49 % utilization and global
   routing uses 23 % of the tracks without overflow. The out-of-memory killer stopped
   two runs halfway through the first pass of detailed routing, and a third on 3
@@ -317,10 +323,11 @@ specification, at both noise levels (see the known issues).
   conversion stall by one cycle changes no outcome in `flow_dunlin`, `flow_grosbeak` or
   `flow_jackdaw`, so only `race_timer_freeze` checks the freeze of a timer by another
   job's page loads and conversion at its exact expiry cycle.
-- The order in which an abort of every job discards a complete and a loading read, or
-  two pages that wait for the core, and the exact `STATUS` live-job and busy reads are
-  checked by the model's own tests and by the reads of a few flow cases. No case aims
-  at those cycles.
+- The interface puts no bound on how soon a status beat is presented, so
+  `race_irq_packet` and `race_live_release` assume one within 40 cycles of an abort,
+  12 cycles between beats and 30 cycles after a payload. A slower RTL that still meets
+  the interface would fail their `CYCLE status` checks. Jobs that end close together
+  are aimed at only through an abort of every job, so all of them end in one cycle.
 - The interface gives the cycle in which a read request is first presented only as
   at most 34 cycles after its queuing, so `race_cfg_ofs` writes the offsets once per
   run at every cycle from 3 before to 34 after the queuing, which includes the
@@ -362,16 +369,22 @@ specification, at both noise levels (see the known issues).
 - The tracker has not been laid out, and no gate-level case has run on its netlist.
   Its synthesis ran on the RTL before the sense unit's checks were moved off unreset
   state, a change to assertions only.
-- Every tracker case runs at the default of 2,048 blocks, and no tracker input is ever
-  driven to X. `channel_drift_tlc` takes its strobe offsets from the generator's own
-  estimate rather than from the lookups, so it checks the arithmetic on channel pages
-  but not the tracking loop, which only `make track-quality` runs, on the model. The
-  tracker's cover points are counted at the ports.
+- Tracker cases run at 2,048, 64 and 5 blocks, and never at 1. No tracker input is
+  driven to X, because Verilator gives an explicit X one value for the whole run, so
+  the cases drive a fresh random value on every idle payload and unused bit instead,
+  and X spreading through the RTL is not checked. The cover point of that junk counts
+  only the strobe, result and register write data. `channel_drift_tlc` takes its
+  strobe offsets from the generator's own estimate rather than from the lookups, so it
+  checks the arithmetic on channel pages but not the tracking loop, which only
+  `make track-quality` runs, on the model. The tracker's cover points are counted at
+  the ports.
 - The tracker's proofs name internal registers of the units (`count_q`, `credits_q`,
   the stage registers of the pipe) to close their induction, so renaming one breaks its
   proof.
-- `dv/tb/run_top.py` takes a build as up to date when the binary is newer than the
-  sources, so a source edited while Verilator compiles is missed by the next run.
+- The runners reuse a Verilator build when its stamp matches the command, the make
+  variables and the digest of every file Verilator read in the last build. The
+  compiler version is not in the stamp, and a new file that shadows one already read
+  on an include path is not noticed.
 - Stall rule 2 of the specification never binds, because rule 1 for the same row one
   iteration back is always 3 cycles stronger, so its line in the commit engine is
   waived from coverage.
