@@ -291,6 +291,10 @@ cycle, the lowest tag first. The compare stays in ``vy_rrc`` because it feeds th
 choice of that job and the job events of the same cycle, and synthesis restructures
 that path only within one module. With the compare in ``vy_rrc_timer``, the path
 from ``cfg_i`` to ``job_release_prof_o`` had about 160 ps less slack in synthesis.
+A packet's end frees its tag by the registered job state rather than by the state
+after this cycle's end decisions. A packet only ends a job that ended in an earlier
+cycle (``a_pkt_done_end``), so the result is the same, and the release port no longer
+waits for the timer compare.
 
 Read requests and status-only completions leave ``vy_rrc_queue`` through two FIFOs of
 tags (``vy_rrc_fifo``), each as deep as there are tags. A FIFO takes any set of tags in
