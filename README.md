@@ -155,23 +155,24 @@ come from one `.ci/run` on the RTL of this release.
 | `vy_ingest_strobe` (strobe collection, strobe-count memory and conversion control of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 6,189 cells and 6 macros on 7,667 um2 at 32 % utilization, 0 unrouted nets, 0 router DRC violations, setup +616.2 ps (WC) and +1,063.2 ps (BC), hold +48.7 ps (WC) and +12.8 ps (BC), 12 minutes, 5.0 GiB. The first attempt at 50 % utilization stopped in macro placement, which found no tiling for the six macros | `make pnr PNR_UNITS=vy_ingest_strobe` |
 | `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. The second run on the RTL with the distance-based request FIFO, at 40 % utilization with cell padding, placed 30,995 cells on a 100.3 um square die, routed globally at 17.9 % of the tracks without overflow, and had setup -14.1 ps at WC after global routing on the port-to-port path from `cfg_i` to `job_release_prof_o`. We stopped it 10 % into the first pass of detailed routing at 4.8 GB, when the machine ran short of memory. The release of a tag now tests the registered job state, which takes that path away; a third run on that RTL was stopped in global placement for the CI run. The two earlier misses are in the known issues | `make pnr PNR_UNITS=vy_rrc` |
 | `vy_cnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. A fourth run, with 8 threads to global routing and 5 in detailed routing and two small layouts beside it, placed 46,636 cells at 49 % utilization, closed setup after global routing with +988.9 ps, and reached global routing in 58 minutes. Detailed routing left 22,694 violations after its first pass and 5,305 after its second (2,664 of them end-of-line keep-out on M2), at a peak of 14.9 GB, and we stopped it at the start of the third pass after 1 hour 29 minutes of detailed routing, to free the machine for the CI run | `make pnr PNR_UNITS=vy_cnp_lane` |
-| `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed at clock tree synthesis: 1,497 cells and 11 macros at 35 % utilization, hold -138 ps at 482 endpoints after the clock tree (the macros' clock arrives about 220 ps late), and the flow stopped at its limit of hold buffers at -80.4 ps | `make pnr PNR_UNITS=vy_mem_bank` |
+| `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. The second attempt repairs hold after clock tree synthesis from `syn/cts_hold.tcl` with room for 1,928 hold buffers (599 endpoints), and reached global routing with 5,521 cells and 11 macros on a 109.1 um square die at 37.4 % utilization, no overflow, setup +999.4 ps (WC) and +1,367.0 ps (BC) and hold +56.9 ps (WC) and +37.0 ps (BC). Detailed routing went from 743 violations to 111 and then 80 in its third pass before that run was stopped, and a rerun from global routing was still in detailed routing (223 violations in its second pass) at the end of the working time, at 4.1 GB. The first attempt missed hold at clock tree synthesis (-80.4 ps at the flow's buffer limit) | `make pnr PNR_UNITS=vy_mem_bank` |
 | `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed after two attempts. The second, at 40 % utilization with cell padding and routability-driven placement, placed 21,896 cells and 14 macros on a 129.4 um square die (41.4 %), routed globally without overflow (M2 at 24.2 %) with setup +567.9 ps (WC) and +1,142.5 ps (BC) and hold +56.7 ps (WC) and +22.1 ps (BC), and left 6,100 violations after the first pass of detailed routing (2,877 end-of-line keep-out on M2), against 6,975 in the first attempt at 51.6 %. It was stopped 40 % into the second pass at 4,545 violations and 7.9 GiB, when the machine ran short of memory | `make pnr PNR_UNITS=vy_sched` |
-| `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run to the end: started after the units below and stopped after its floorplan for the CI run | `make pnr PNR_UNITS=vy_rotate` |
+| `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | not passed. The first attempt missed hold at clock tree synthesis: 1,862 endpoints, -150.9 ps after 6,315 hold buffers at the flow's limit. The second, with the hold repair of `syn/cts_hold.tcl`, inserted 18,316 hold buffers and placed 4,799 um2 at 33 % utilization, and was still in global routing at the end of the working time | `make pnr PNR_UNITS=vy_mem_pipe` |
+| `vy_rotate_write` (`vy_rotate` at `Width` 112, `Reverse` 1, the write rotator) on a 120 um square die | routed, no DRC, no negative slack at WC and BC | not passed. With the hold repair of `syn/cts_hold.tcl` (12,665 hold buffers at 1,796 endpoints) it placed 31,387 cells at 24 % utilization and routed globally at 14.8 % of the tracks without overflow, with setup +1,000.5 ps at WC and no hold violation, and was in detailed routing at the end of the working time | `make pnr PNR_UNITS=vy_rotate_write` |
+| `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run to the end: started after the units above and stopped after its floorplan for the CI run | `make pnr PNR_UNITS=vy_rotate` |
 | `vy_synd_out` placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | 1,583 cells on 1,024 um2 at 23 % utilization, 0 unrouted nets, 0 router DRC violations, setup +1,109.4 ps (WC) and +1,274.7 ps (BC), hold +27.5 ps (WC) and +48.3 ps (BC), 12 minutes, 1.3 GiB | `make pnr PNR_UNITS=vy_synd_out` |
 | `vy_synd_dec` placed and routed alone at 35 % utilization | routed, no DRC, no negative slack at WC and BC | 9,976 cells and 8 macros on a 96.9 um square die at 38 % utilization, 0 unrouted nets, 0 router DRC violations, setup +1,050.4 ps (WC) and +1,248.2 ps (BC), hold +26.5 ps (WC) and +12.9 ps (BC), 1 hour beside other runs, 4.2 GiB | `make pnr PNR_UNITS=vy_synd_dec` |
 | `vy_synd_acc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 25,224 cells on 6,625 um2 at 57 % utilization, 0 unrouted nets, 0 router DRC violations, setup +1,230.2 ps (WC) and +1,551.5 ps (BC), hold +39.2 ps (WC) and +41.7 ps (BC), 1 hour 44 minutes beside other runs, 7.0 GiB | `make pnr PNR_UNITS=vy_synd_acc` |
 | `vy_synd_prod` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run (19,821 cells in `make synth SYNTH_TOP=vy_synd_prod`) | `make pnr PNR_UNITS=vy_synd_prod` |
-| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed: `vy_vnp_lane`, `vy_regs`, `vy_sel6of16`, `vy_ingest_llr` and `vy_ingest_strobe` pass, so every cell of `vy_ingest` is in a routed layout, `vy_mem_bank` missed once, `vy_rrc`, `vy_cnp_lane` and `vy_sched` were stopped, and five units have not been run | `make pnr` |
+| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed: `vy_vnp_lane`, `vy_regs`, `vy_sel6of16`, `vy_ingest_llr`, `vy_ingest_strobe`, `vy_synd_out`, `vy_synd_dec` and `vy_synd_acc` pass, so every cell of `vy_ingest` is in a routed layout. `vy_sched` missed twice. `vy_mem_bank`, `vy_mem_pipe`, `vy_rotate_write` and `vy_cnp_lane` were still routing or were stopped in routing, `vy_rrc` and `vy_rotate` were stopped early, and `vy_synd_prod` has not been run | `make pnr` |
 
-The design is larger than planned. The whole design was synthesized after the storage
-of `vy_synd` and `vy_sched_tables` moved to RAM, and on that netlist the smoke case,
-a step-2 read on the default profile and soft steps on the worn profile pass bit-exact
-with zero latency deviation, and the reset checks pass. Two later changes to `vy_rrc`
-are not in that netlist. `make pnr` does not pass: five units are routed clean, one
-missed, three were stopped in detailed routing on the shared machine, and five have not
-been run. The selector proof at 16 candidates does not finish. The known issues below
-give the reasons.
+The design is larger than planned. The whole design was synthesized on its current
+RTL, and on that netlist the smoke case, a step-2 read on the default profile and soft
+steps on the worn profile pass bit-exact with zero latency deviation, and the reset
+checks pass. `make pnr` does not pass: eight units are routed clean, `vy_sched` missed
+twice, five were stopped in routing or earlier on the shared machine, and
+`vy_synd_prod` has not been run. The selector proof at 16 candidates does not finish.
+The known issues below give the reasons.
 
 ## Read-reference tracker
 
@@ -260,12 +261,11 @@ specification, at both noise levels (see the known issues).
   polarity.
 - Place and route misses for most of the design. The units past the 40,000 cells a
   layout takes in the memory of this machine are laid out by their submodules:
-  `vy_ingest` by its lane selector and its two submodules, `vy_mem` by the memories of
-  one bank and its read rotator, and `vy_synd` by its four submodules. Of these
-  `vy_sel6of16`, `vy_ingest_llr` and `vy_ingest_strobe` have routed, which covers
-  `vy_ingest`. The write rotator of `vy_mem` (16,337
-  cells at `Width` 112) and the 26,488 cells of `vy_mem`'s own logic outside its banks
-  and rotators are in no layout unit.
+  `vy_ingest` by its lane selector and its two submodules, `vy_mem` by one bank,
+  `vy_mem_pipe` and its two rotators, and `vy_synd` by its four submodules, so every
+  cell of the design belongs to some layout unit. Routed clean are `vy_vnp_lane`,
+  `vy_regs`, all of `vy_ingest`, and `vy_synd_out`, `vy_synd_dec` and `vy_synd_acc`.
+  `vy_synd_prod` and `vy_rotate` were not run to the end for lack of time.
 - Units laid out alone whose ports drive flops or macro pins directly meet hold only
   with long chains of hold buffers. After clock tree synthesis their clock arrives
   200 to 250 ps after the ideal clock, and the 5 % minimum input delay of
