@@ -122,12 +122,12 @@ come from one `.ci/run` on the RTL of this release.
 | jobs live at once | 32 | 32 (`flow_grosbeak`) | `make test` |
 | profiles loaded at run time | up to 4 | 4, in the job-flow cases | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2, 2,000 codewords per point | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
-| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 349 of 349: 217 model tests (114 of the decoder's model, 103 of the tracker's), 18 check-node tests, 91 top-level cases and 23 tracker cases, with no known failure | `make test` |
+| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 373 of 373: 232 model tests (125 of the decoder's model, 107 of the tracker's), 18 check-node tests, 93 top-level cases and 30 tracker cases, with no known failure | `make test` |
 | reset in mid-traffic, and an access on every port in the first cycle after it | pass | pass (`jobs_reset`, `flow_linnet`) | `make test` |
 | Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 16 in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
 | unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
 | line and branch coverage of the RTL | 90 % each, every exclusion with a reason | lines 98.5 % (98.7 % with the four listed waivers, each with its reason), branches 96.6 % (97.3 %), both blocks together; the decoder's units 94.9 to 100 % of lines, the tracker 95.4 % of lines and 92.1 % of branches | `make coverage` |
-| test-plan cover points hit | all | 34 of 34 of the decoder and 27 of 27 of the tracker | `make coverage` |
+| test-plan cover points hit | all | 34 of 34 of the decoder and 28 of 28 of the tracker | `make coverage` |
 | formal proofs, bounded ones with their depth | pass | 10 of 10 pass in the CI run: 7 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_rrc`) in 310 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
 | deliberate test mutants killed | 30 per block, half in control logic, at most 2 waived | 30 of 30 of the decoder (15 control, 15 datapath) and 30 of 30 of the tracker (15 control, 15 datapath), none waived | `make mutants` |
 | checker probes at the input port caught by the check they name | all | 7 of 7 | `make mutants` |
