@@ -135,7 +135,7 @@ come from one `.ci/run` on the RTL of this release.
 | CPU time of the coverage build of `tb_top` | none | 676 s with clang at `-O1`, against 2,044 s with GCC at `-Os` (Verilator's default) and the same simulation speed, on 8 cores of the shared machine at a load of 15 to 40 | `make test` |
 | CPU time of one top-level mutant build | none | 34 s for m25 after the unchanged build filled the compiler cache (35 of its 39 compiler calls served from the cache), against 236 s for a whole build in eight groups with loops unrolled, on the shared machine | `make mutants` |
 | `make formal` on 8 cores | none | 9.4 minutes (563 s) wall and 1,212 s of CPU time (1,188 s user, 24 s system) for the 7 proofs, on the shared machine at a load of 20 to 40 | `make formal` |
-| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | wall time met, CPU time missed, on an earlier tree: 30.8 minutes (1,846 s) of wall time and 184.5 minutes of CPU time (175.6 user, 8.9 system) on 8 cores. On this tree, beside three layouts, `.ci/run` passed lint, elab, test (373 of 373 in 1,437 s), coverage and formal (10 of 10), and its mutant stage had killed every row it had finished (26 of 67, none surviving) when we stopped it at the end of the working time, so no time is given for it. The tracker's 30 mutants (30 killed, 535 s) and m14 (killed) were run apart on this tree with `scripts/run_mutants.py` | `.ci/run` |
+| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | wall time met, CPU time missed, on an earlier tree: 30.8 minutes (1,846 s) of wall time and 184.5 minutes of CPU time (175.6 user, 8.9 system) on 8 cores. On this tree, beside three layouts, `.ci/run` passed lint, elab, test (373 of 373 in 1,437 s), coverage and formal (10 of 10), and its mutant stage had killed every row it had finished (24 of the 67 rows and probes, none surviving) when we stopped it at the end of the working time, so no time is given for it. The tracker's 30 mutants (30 killed, 535 s) and m14 (killed) were run apart on this tree with `scripts/run_mutants.py` | `.ci/run` |
 | lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 11.8 minutes (710 s) in the `.ci/run` above, on coverage builds, above the target | `make lint elab test` |
 | size of the RTL | 7,000 to 9,500 lines, a guide only | 8,812 lines of SystemVerilog in `rtl/` outside `rtl/track` (`wc -l rtl/*/*.sv rtl/*/*.svh`), and 2,255 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
