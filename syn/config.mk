@@ -49,17 +49,9 @@ endif
 # Units of vy_mem and vy_sched laid out on their own
 
 # A memory bank is almost all macro area, so its core leaves room for the channels
-# between its eleven macros and their halos.
-# Its clock tree reaches the macro clock pins about 200 ps after the port, well after
-# the earliest input data, so most macro data pins need a chain of hold buffers. The
-# stock repair after CTS stops at its buffer limit, so it is skipped and
-# syn/cts_hold.tcl runs it again with a higher limit. The margin covers legalization
-# and routed parasitics.
+# between its eleven macros and their halos
 ifeq ($(DESIGN_NAME),vy_mem_bank)
 export CORE_UTILIZATION = 35
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(VY_ROOT)/syn/cts_hold.tcl
-export HOLD_SLACK_MARGIN = 20
 endif
 
 # vy_sched at the 50 % default placed its cells at about 55 % density all over the
@@ -109,21 +101,14 @@ export VERILOG_TOP_PARAMS = Width 112 Reverse 1
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 120 120
 export CORE_AREA = 5 5 115 115
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(VY_ROOT)/syn/cts_hold.tcl
-export HOLD_SLACK_MARGIN = 20
 endif
 
 # vy_mem_pipe has about 4,000 ports, mostly the C2V lists in and out of its delay
-# line, so its die is sized for the pins as well. Both units have flops fed straight
-# from their ports, which need hold buffers as the macro pins of vy_mem_bank do.
+# line, so its die is sized for the pins as well
 ifeq ($(DESIGN_NICKNAME),vy_mem_pipe)
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 130 130
 export CORE_AREA = 5 5 125 125
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(VY_ROOT)/syn/cts_hold.tcl
-export HOLD_SLACK_MARGIN = 20
 endif
 
 # Submodules of vy_synd laid out on their own

@@ -13,13 +13,29 @@ foreach var {DESIGN_NAME VY_TOP} {
     set design $::env($var)
   }
 }
-set io_share [expr {$design in {vy_nbldpc vy_track} ? 0.3 : 0.2}]
+set whole_block [expr {$design in {vy_nbldpc vy_track}}]
+set io_share [expr {$whole_block ? 0.3 : 0.2}]
+
+# A unit's ports are driven and captured by flops on the design's clock tree, which
+# the CTS reports of the units laid out alone put 200 to 250 ps after the clock port.
+# Its ports are therefore timed against a virtual clock that arrives with that tree,
+# so that the unit's own tree does not look like hold time lost at every input.
+# The latency is a source latency, because the flow drops any other kind on a
+# virtual clock once the tree is built.
+set tree_latency 225
+if {$whole_block} {
+  set io_clock clk
+} else {
+  create_clock -name clk_ports -period $clk_period
+  set_clock_latency -source $tree_latency [get_clocks clk_ports]
+  set io_clock clk_ports
+}
 
 set inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$io_share * $clk_period}] -clock clk $inputs
-set_input_delay -min [expr {0.05 * $clk_period}] -clock clk $inputs
-set_output_delay -max [expr {$io_share * $clk_period}] -clock clk [all_outputs]
-set_output_delay -min [expr {0.0 * $clk_period}] -clock clk [all_outputs]
+set_input_delay -max [expr {$io_share * $clk_period}] -clock $io_clock $inputs
+set_input_delay -min [expr {0.05 * $clk_period}] -clock $io_clock $inputs
+set_output_delay -max [expr {$io_share * $clk_period}] -clock $io_clock [all_outputs]
+set_output_delay -min [expr {0.0 * $clk_period}] -clock $io_clock [all_outputs]
 
 # The reset net is not buffered before placement, so synthesis timing leaves it
 # out. The layout times its release like any other input.
