@@ -37,6 +37,55 @@ def flow_usage(logs):
     return run_time, peak_kb, untimed
 
 
+def drc_summary(report):
+    """Count the router's violations by type and layer."""
+    counts = {}
+    kind = None
+    for line in report.read_text(errors="replace").splitlines():
+        found = re.match(r"^\s*violation type:\s*(.+?)\s*$", line)
+        if found:
+            kind = found.group(1)
+            continue
+        found = re.search(r"\bon Layer (\S+)", line)
+        if found and kind is not None:
+            counts[(kind, found.group(1))] = counts.get((kind, found.group(1)), 0) + 1
+            kind = None
+    return counts
+
+
+def print_drc(design, counts):
+    for (kind, layer), number in sorted(counts.items(), key=lambda item: -item[1]):
+        print(f"{design}: DRC {number} {kind} on {layer}")
+
+
+def hold_buffers(logs):
+    """Hold buffers inserted by the flow's repairs, which must have run after CTS."""
+    total = 0
+    cts = logs / "4_1_cts.log"
+    if not cts.is_file():
+        fail(f"missing {cts}")
+    text = cts.read_text(errors="replace")
+    if not re.search(r"Inserted \d+ hold buffers|No hold violations found", text):
+        fail(f"no hold repair result in {cts}")
+    for log in sorted(logs.glob("[0-9]_*.log")):
+        total += sum(int(n) for n in re.findall(r"Inserted (\d+) hold buffers",
+                                                log.read_text(errors="replace")))
+    return total
+
+
+def tree_latency(report):
+    """Clock arrival at the flops of the worst skew pair, from the CTS skew report."""
+    text = report.read_text(errors="replace")
+    section = re.search(r"report_clock_skew\n-+\nClock clk\n(.*?)\n\n", text, re.S)
+    if not section:
+        fail(f"no clock skew report for clk in {report}")
+    latencies = [abs(float(value)) for value in
+                 re.findall(r"^\s*(-?[\d.]+) (?:source|target) latency", section.group(1), re.M)]
+    if not latencies:
+        fail(f"unparsed clock skew report in {report}")
+    return min(latencies), max(latencies)
+
+
 def main(build, design):
     build = pathlib.Path(build)
     drc = build / f"reports/asap7/{design}/base/5_route_drc.rpt"
@@ -82,10 +131,14 @@ def main(build, design):
     cells, macros, die, utilization = (figures[key] for key in keys)
 
     run_time, peak_kb, untimed = flow_usage(logs)
+    buffers = hold_buffers(logs)
+    early, late = tree_latency(build / f"reports/asap7/{design}/base/4_cts_final.rpt")
     print(f"{design}: {cells} standard cells, {macros} macros, die {die:.0f} um2, "
           f"utilization {100 * utilization:.0f} %, {instances.group(1)} instances with fill")
     print(f"{design}: {unrouted.group(1)} unrouted nets, {violations} router DRC violations, "
           f"parasitics from {parasitics.group(1)}")
+    print(f"{design}: {buffers} hold buffers inserted, clock tree latency {early:.1f} to "
+          f"{late:.1f} ps at the worst skew pair")
     for (corner, check), value in sorted(slacks.items()):
         print(f"{design}: worst {check} slack at {corner} {value:.1f} ps")
     hours, rest = divmod(round(run_time), 3600)
@@ -97,6 +150,8 @@ def main(build, design):
     for corner, check in bad:
         print(f"{design}: worst {check} path at {corner}")
         print(paths.get((corner, check), "(no path in the log)"))
+    if violations:
+        print_drc(design, drc_summary(drc))
     if violations or int(unrouted.group(1)) or bad:
         names = ", ".join(f"{check} at {corner}" for corner, check in bad) or "none"
         fail(f"{design} misses: {violations} DRC, {unrouted.group(1)} unrouted, "
@@ -105,4 +160,8 @@ def main(build, design):
 
 
 if __name__ == "__main__":
+    # With --drc REPORT DESIGN it summarizes one report of a layout still routing
+    if sys.argv[1] == "--drc":
+        print_drc(sys.argv[3], drc_summary(pathlib.Path(sys.argv[2])))
+        sys.exit(0)
     sys.exit(main(sys.argv[1], sys.argv[2]))

@@ -16,13 +16,15 @@ foreach var {DESIGN_NAME VY_TOP} {
 set whole_block [expr {$design in {vy_nbldpc vy_track}}]
 set io_share [expr {$whole_block ? 0.3 : 0.2}]
 
-# A unit's ports are driven and captured by flops on the design's clock tree, which
-# the CTS reports of the units laid out alone put 200 to 250 ps after the clock port.
-# Its ports are therefore timed against a virtual clock that arrives with that tree,
-# so that the unit's own tree does not look like hold time lost at every input.
-# The latency is a source latency, because the flow drops any other kind on a
-# virtual clock once the tree is built.
-set tree_latency 225
+# A unit's ports are driven and captured by flops on the design's clock tree, so they
+# are timed against a virtual clock that arrives with that tree rather than with the
+# port. The CTS reports put the tree 205 to 250 ps after the port at WC, and the
+# routed timing of the same trees about 100 ps after it at BC. One source latency has
+# to serve both corners, so it sits between them. An input at the 5 % minimum share
+# then still arrives after the WC tree, and an output launched on the BC tree still
+# meets its hold. The latency is a source latency, because the flow drops any other kind on
+# a virtual clock once the tree is built.
+set tree_latency 155
 if {$whole_block} {
   set io_clock clk
 } else {
