@@ -99,6 +99,19 @@ and gets page k+1 by flipping exactly count_k bits of page k at random positions
 drifting TLC pages from the project's channel model (``dv/model/vy_model/channel.py``)
 instead, at SNR 22 dB with the drift of the specification.
 
+In ``closed_loop_drift`` the tracker sets the strobes of every read. The pages come
+from the drifting channel of the tracking-quality study (``DriftingTlcChannel``), whose
+cells keep their noise over the retention steps. At each step, every field gets a
+step-2 lookup, a soft read on the seven offsets it returns, a step-0 lookup, a hard
+read on the offset that one returns, and a decode result with the symbols in error of
+the hard read. The generator learns the responses by driving the tracker model through
+its ports (``ModelPort`` in ``gen_track.py``), one field at a time, so it depends only
+on the model's port behaviour and not on its arithmetic. The responses are the same in
+the simulation because the stimulus accepts each lookup after every operation on its
+field has entered at least 4 cycles earlier (9 cycles after the last beat of a soft
+read, 4 after a result), and before the first beat of the read it sets. Operations on
+other fields do not reach a lookup, so their timing does not matter.
+
 Running
 -------
 
@@ -111,13 +124,18 @@ time-out, a missing model or a trace without ``END`` fails the case. A case file
 set ``blocks``, and the runner builds one model for each value of ``Blocks`` that the
 chosen cases use (``tb_track`` for 2,048 and ``tb_track_b<N>`` with ``-GBlocks=N``
 otherwise). The checker runs as ``python3 -m vy_track_model.check TRACE --blocks N``
-with the case's value. ``--coverage`` builds with
+with the case's value. A case that sets ``closed_loop`` is then checked for its loop.
+The runner pairs every read in the trace with the last lookup of the same block, page
+type and step, and fails the case unless that lookup was accepted before the read's
+first beat, was answered, and answered with the read's strobe offsets. Each lookup
+serves one read. ``--coverage`` builds with
 Verilator line and user coverage, writes one data file per case under
 ``<build>/coverage`` and merges them into ``merged.info``. ``--known-fail NAME`` lets a
 listed case fail without failing the run, and ``--rtl`` takes another file list of
 the design. At the default ``Blocks`` of 2,048 each reset costs a 2,052-cycle sweep
-before the streams are taken. The three builds (2,048, 64 and 5 blocks) take about 40 s
-each, and the cases then run in under a minute on four workers.
+before the streams are taken. The four builds (2,048, 64, 5 and 1 blocks) take 20 to 40 s
+each. ``closed_loop_drift`` takes about 35 s on one worker, and the other cases run
+in under a minute on four.
 
 Cases
 -----
@@ -183,6 +201,10 @@ case                          scenario        aim
                                               the sweep runs
 ``channel_drift_tlc``         channel_drift   soft reads of drifting TLC pages from the
                                               channel model, every page type
+``closed_loop_drift``         closed_loop     36 retention steps of four blocks (0,
+                                              713, 1,290 and 2,047) at QLC, every read
+                                              on the offsets of its own lookup, two
+                                              blocks at 13 dB and two at 22 dB
 ``register_map``              registers       every register written and read, unmapped
                                               and misaligned addresses, W1C, and
                                               out-of-range results, events and lookups
@@ -193,40 +215,49 @@ case                          scenario        aim
 ``junk_mixed_b64``            mixed           the same on 64 blocks at QLC, with the
                                               edge blocks below among the random ones
 ``block_range_b64``,          block_range     every port and the table window on the
-``block_range_b5``                            edge blocks, words planted in the blocks
-                                              that a block number cut to the address
+``block_range_b5``,                           edge blocks, words planted in the blocks
+``block_range_b1``                            that a block number cut to the address
                                               width would reach, then a firmware sweep
                                               with every port waiting for its end
 ``sweep_edges_b64``,          sweep_edges     one reset for each ``DEF_OFS`` write from
-``sweep_edges_b5``                            a few cycles before the last sweep update
-                                              to just after it, with every port offered
+``sweep_edges_b5``,                           a few cycles before the last sweep update
+``sweep_edges_b1``                            to just after it, with every port offered
                                               from reset, a table read waiting for the
                                               sweep, and lookups of the last blocks
-``sweep_end_b5``              sweep_end       firmware sweeps of 5 blocks started from 5
-                                              cycles before to 5 after the last beat of
-                                              a soft read on block 4 or 3
+``sweep_end_b5``,             sweep_end       firmware sweeps of the whole table started
+``sweep_end_b1``                              from 5 cycles before to 5 after the last
+                                              beat of a soft read on the last two
+                                              blocks (block 0 alone for one block)
 ============================  ==============  ==========================================
 
-The cases whose names end in ``_b64`` and ``_b5`` run with ``Blocks`` of 64 and 5. Five
-blocks is the smallest table that is not a power of two and has room left in its 3-bit
-address, and its sweep is short enough for a valley operation to reach its last slot.
+The cases whose names end in ``_b64``, ``_b5`` and ``_b1`` run with ``Blocks`` of 64, 5
+and 1. Five blocks is the smallest table that is not a power of two and has room left
+in its 3-bit address, and its sweep is short enough for a valley operation to reach its
+last slot. One block is the smallest table, and its address is still one bit wide.
 The edge blocks are ``Blocks`` - 1, ``Blocks``, the last value of the address range and
 the first past it (63 and 64 for 64 blocks, 7 and 8 for 5), that first value plus
-``Blocks`` - 1, 0x8000 and 0xFFFF. Every one of them from ``Blocks`` on must be
-dropped, counted in ``CNT_BAD``, answered with an error or answered SLVERR, and must
-leave the planted words alone.
+``Blocks`` - 1, 0x8000 and 0xFFFF, which gives 0, 1, 2, 0x8000 and 0xFFFF for one
+block. Every one of them from ``Blocks`` on must be dropped, counted in ``CNT_BAD``,
+answered with an error or answered SLVERR, and must leave the planted words alone.
 
 In ``sweep_end_b5`` the valley operation enters, relative to the first slot s of the
 sweep, in s+4 (the last slot, which pushes block 4 to s+5), in s+3 down to s, and in
 s-1 and s-2. With the four earliest sweeps the sweep starts before the last beat, and
-the read stalls for it. A valley operation never enters after the last slot, because
-it takes its slot ahead of the sweep.
+the read stalls for it. With 5 blocks a valley operation never enters after the last
+slot, because it takes its slot ahead of the sweep.
+
+In ``sweep_end_b1`` the sweep has a single slot s, so a valley operation can also enter
+after it. It enters in s-2, s-1 and s (which pushes the sweep to s+1), in s+1 to s+4
+while the swept word of its own block is on its way to write-back, and, in the sweeps
+that start before the last beat, after the read has stalled for the whole sweep.
 
 In ``sweep_edges_b64`` the ``DEF_OFS`` write executes in cycles 59 to 66, so it reaches
 the sweep from block 57 on, then from 58 on, and so on up to none. In the first four
 resets the table read is accepted during the sweep and enters in cycle 68, the first
 cycle after it, where it holds off the event offered there. In ``sweep_edges_b5`` the
-write executes in cycles 4 to 7.
+write executes in cycles 4 to 7. In ``sweep_edges_b1`` it executes in cycle 4, one cycle
+after the update of the only block, because the enable write holds the register port
+until then, and every stream is taken in cycle 5, the first cycle after the sweep.
 
 Review rows
 ~~~~~~~~~~~
@@ -305,11 +336,11 @@ Not checked
 -----------
 
 The tracking targets of the specification (distance from the error-minimizing offset,
-excess bit errors, soft reads to converge) are not measured here. The
-``channel_drift_tlc`` case feeds drifting pages and checks the arithmetic, and its
-strobe offsets follow the stimulus' own estimate instead of the tracker's lookups, so
-it is not a closed loop. ``Blocks`` is run at 2,048, 64 and 5 only, so a table of
-one block, whose address is still one bit wide, is not run. No case drives Z, and the
+excess bit errors, soft reads to converge) are not measured here.
+``closed_loop_drift`` runs the tracking loop through the block, but only checks it
+against the model, and the targets are measured on the model alone by
+``make track-quality``. Its channel is TLC, so page type 3 reads an upper page of
+its own cells. ``Blocks`` is run at 2,048, 64, 5 and 1 only. No case drives Z, and the
 junk is two-state, so an X that an RTL path would spread is not seen. The testbench has
 no internal probes, so coverage of the RTL's own states comes only from Verilator line
 coverage with ``--coverage``.

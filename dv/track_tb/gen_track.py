@@ -12,6 +12,8 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from vy_model.channel import TlcChannel, page_bits  # noqa: E402
+from vy_track_model import Handshakes, Tracker  # noqa: E402
+from vy_track_model.drift import DriftingTlcChannel  # noqa: E402
 
 BITS = 9216
 BEATS = 72
@@ -1074,6 +1076,155 @@ def scenario_channel_drift(stim, case, rng):
     seg.finish_after()
     for ptype in range(3):
         seg.table_read(1500 + ptype, 3)
+    seg.all_registers()
+    return stim
+
+
+class ModelPort:
+    """The tracker model driven through its ports, one transfer at a time."""
+
+    def __init__(self, blocks, ctrl):
+        self.model = Tracker(blocks)
+        self.responses = []
+        self.write(REG["CTRL"], ctrl)
+        while not self.model.outputs(0)["sense_tready"]:
+            self.cycle()
+
+    def cycle(self, **offers):
+        """One cycle with the given offers, returns the names of those taken."""
+        model = self.model
+        out = model.outputs(0)
+        ready = dict(sense=out["sense_tready"], res=out["res_ready"], lkreq=out["lk_req_ready"],
+                     aw=out["awready"], w=out["wready"])
+        taken = {name: value for name, value in offers.items() if ready[name]}
+        rsp = model.head_response()
+        if rsp is not None:
+            self.responses.append(rsp)
+        model.advance(Handshakes(**taken, lkrsp=rsp is not None, b=bool(out["bvalid"]),
+                                 r=bool(out["rvalid"])))
+        return taken
+
+    def offer(self, name, value):
+        while name not in self.cycle(**{name: value}):
+            pass
+
+    def idle(self, cycles):
+        for _ in range(cycles):
+            self.cycle()
+
+    def write(self, address, data):
+        offers = dict(aw=address, w=data)
+        while offers:
+            for name in self.cycle(**offers):
+                del offers[name]
+        self.idle(4)
+
+    def lookup(self, word):
+        self.responses = []
+        self.offer("lkreq", word)
+        while not self.responses:
+            self.cycle()
+        return self.responses[0]
+
+    def read(self, users, pages):
+        for user, page in zip(users, pages):
+            words = page_bits(page)
+            for n in range(BEATS):
+                self.offer("sense", (user, int(n == BEATS - 1), int(words[n])))
+
+    def result(self, word):
+        self.offer("res", word)
+
+
+def response_offsets(word, step):
+    return [(word >> (8 * k + 8) & 0xFF) - ((word >> (8 * k + 15) & 1) << 8)
+            for k in range(STEP_STROBES[step])]
+
+
+def symbol_errors(page, bits):
+    return int(np.count_nonzero((page != bits).reshape(-1, 4).any(axis=1)))
+
+
+def scenario_closed_loop(stim, case, rng):
+    """Drifting pages read on the strobe offsets that the tracker's own lookups return.
+    Each soft read is followed by a hard read at the tracked offset and by the decode
+    result of that hard read."""
+    blocks = [int(b) for b in case["track_blocks"]]
+    snrs = [float(s) for s in case["snr"]]
+    ctrl = CTRL_ENABLE | CTRL_QLC
+    port = ModelPort(int(case.get("blocks", SWEEP)), ctrl)
+    seg = stim.segment()
+    traffic_gaps(seg, case)
+    seg.w("IRQ_ENABLE", 0xF)
+    seg.w("CTRL", ctrl)
+
+    # Page type 3 reads an upper page of its own cells, because the channel is TLC
+    fields = {}
+    for index, block in enumerate(blocks):
+        for ptype, name in enumerate(("lower", "middle", "upper", "upper")):
+            chan = DriftingTlcChannel(snrs[index % len(snrs)], name)
+            bits = rng.integers(0, 2, BITS, dtype=np.uint8)
+            states, noise = chan.program(rng, bits)
+            fields[block, ptype] = dict(chan=chan, bits=bits, states=states, noise=noise, result=None)
+    keys = list(fields)
+
+    # The offsets come from the model port, so each lookup must reach the block after
+    # every operation on its field and before the pages it sets. Its response is then
+    # the one the model gave, and the checker holds the block to it.
+    ident = 0
+    k = 0
+    for retention in range(1, int(case["steps"]) + 1):
+        for position in rng.permutation(len(keys)):
+            block, ptype = keys[position]
+            cells = fields[block, ptype]
+            chan = cells["chan"]
+            voltage = chan.voltage(cells["states"], cells["noise"], retention)
+
+            # Soft read
+            if cells["result"]:
+                seg.add("lk", "wait", cells["result"], 4)
+            request = lookup(block, ptype, 2, ident)
+            offsets = response_offsets(port.lookup(request), 2)
+            seg.lk(request)
+            seg.add("lk", "mark", f"soft_lk{k}")
+            pages = [chan.strobe(voltage, o) for o in offsets]
+            port.read([sense_user(block, ptype, 2, s, o) for s, o in enumerate(offsets)], pages)
+            port.idle(9)
+            seg.add("sense", "wait", f"soft_lk{k}", 1)
+            seg.read(block, ptype, 2, offsets, pages)
+            seg.add("sense", "mark", f"soft{k}")
+            ident += 1
+
+            # Hard read, looked up 9 cycles after the last beat so that it sees the valley
+            request = lookup(block, ptype, 0, ident)
+            (offset,) = response_offsets(port.lookup(request), 0)
+            seg.add("lk", "wait", f"soft{k}", 9)
+            seg.lk(request)
+            seg.add("lk", "mark", f"hard_lk{k}")
+            hard = chan.strobe(voltage, offset)
+            port.read([sense_user(block, ptype, 0, 0, offset)], [hard])
+            seg.add("sense", "wait", f"hard_lk{k}", 1)
+            seg.read(block, ptype, 0, [offset], [hard])
+            seg.add("sense", "mark", f"hard{k}")
+            ident += 1
+
+            # Decode result
+            word = result(block, ptype, symbol_errors(hard, cells["bits"]))
+            port.result(word)
+            port.idle(4)
+            seg.add("res", "wait", f"hard{k}", 1)
+            seg.res(word)
+            seg.add("res", "mark", f"res{k}")
+            cells["result"] = f"res{k}"
+            k += 1
+
+    seg.finish_after(threads=("sense", "res", "lk"))
+    seg.r("ALARM_LEVEL")
+    for _ in range(18):
+        seg.r("ALARM_HEAD")
+        seg.w("ALARM_POP", 0)
+    for block in blocks:
+        seg.table_read(block, 4)
     seg.all_registers()
     return stim
 

@@ -84,6 +84,59 @@ def case_blocks(name):
         return BLOCKS
 
 
+def signed(value):
+    return (value + 128 & 0xFF) - 128
+
+
+def loop_closed(trace_path):
+    """(ok, text) of a closed-loop case, in which every read must use the offsets of its
+    own lookup of the same block, page type and step, accepted before its first beat."""
+    if str(MODEL_PATH) not in sys.path:
+        sys.path.insert(0, str(MODEL_PATH))
+    from vy_track_model.trace import TraceError, read_trace
+
+    try:
+        trace = read_trace(trace_path)
+    except (TraceError, OSError) as error:
+        return False, f"loop check: {error}"
+    in_flight = []
+    latest = {}
+    reads = []
+    in_page = False
+    for n in range(trace.end + 1):
+        lines = trace.at(n)
+        if lines.get("RST") == [0]:
+            in_flight.clear()
+        if "LKREQ" in lines:
+            word = lines["LKREQ"][0]
+            lookup = dict(cycle=n, rsp=None)
+            in_flight.append(lookup)
+            latest[word >> 8 & 0xFFFF, word >> 24 & 3, word >> 26 & 3] = lookup
+        if "LKRSP" in lines and in_flight:
+            in_flight.pop(0)["rsp"] = lines["LKRSP"][0]
+        if "SENSE" in lines:
+            user, last, _ = lines["SENSE"]
+            if not in_page:
+                key = (user & 0xFFFF, user >> 16 & 3, user >> 18 & 3)
+                if user >> 20 & 7 == 0:
+                    reads.append(dict(cycle=n, key=key, offsets=[], lookup=latest.pop(key, None)))
+                reads[-1]["offsets"].append(signed(user >> 23))
+            in_page = not last
+    if not reads:
+        return False, "loop check: no reads in the trace"
+    for read in reads:
+        lookup = read["lookup"]
+        where = "read of block {} page type {} step {}".format(*read["key"]) + f" in sample {read['cycle']}"
+        if lookup is None or lookup["cycle"] >= read["cycle"]:
+            return False, f"loop check: no lookup before the {where}"
+        if lookup["rsp"] is None:
+            return False, f"loop check: no response to the lookup of the {where}"
+        expected = [signed(lookup["rsp"] >> (8 * k + 8)) for k in range(len(read["offsets"]))]
+        if read["offsets"] != expected:
+            return False, f"loop check: {where} on offsets {read['offsets']}, its lookup gave {expected}"
+    return True, f"{len(reads)} reads on their own lookups"
+
+
 def run_case(name, binary, build_dir, args):
     """Returns (ok, text) for one case."""
     case_file = CASES / f"{name}.json"
@@ -132,6 +185,11 @@ def run_case(name, binary, build_dir, args):
     code, output, check_seconds = run(command, args.timeout, work / "check.log", env)
     lines = [line.strip() for line in output.splitlines() if line.strip()]
     verdict = next((line for line in reversed(lines) if line.startswith("PASS")), "")
+    if code == 0 and verdict and case.get("closed_loop"):
+        closed, text = loop_closed(trace)
+        if not closed:
+            return False, text
+        verdict += f" {text}"
     if code == 0 and verdict:
         return True, f"{verdict[4:].strip()} (sim {sim_seconds:.0f} s, check {check_seconds:.0f} s)"
     reason = "timed out" if code is None else f"exit {code}"
