@@ -7,7 +7,8 @@ PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
 .PHONY: all lint elab test test-model test-cnp test-top test-track coverage formal soak synth gate gate-netlist gate-models \
-        gate-smoke gate-soft gate-reset gate-reset-top gate-reset-cnp gate-reset-vnp pnr mutants accuracy track-quality clean
+        gate-smoke gate-soft gate-reset gate-reset-top gate-reset-cnp gate-reset-vnp gate-track gate-track-netlist \
+        gate-track-models gate-track-reset gate-track-smoke pnr mutants accuracy track-quality clean
 
 all: lint elab test
 
@@ -168,6 +169,43 @@ gate-reset-cnp gate-reset-vnp: gate-reset-%: gate-netlist
 	  > $(GATE_DIR)/reset_$*_build.log 2>&1 || { tail -20 $(GATE_DIR)/reset_$*_build.log; exit 1; }
 	set -o pipefail; vvp -n $(GATE_DIR)/reset_$*.vvp | tee $(GATE_DIR)/reset_$*.log
 	$(GATE_RESET_CHECK) $(GATE_DIR)/reset_$*.log $*_lane
+
+# Gate-level checks of the tracker on the netlist of make synth SYNTH_TOP=vy_track.
+# The reset check runs from X through the 2,052-cycle reset sweep and the first
+# accesses after it. The smoke case reaches every port and must match the model.
+GATE_TRACK_NETLIST ?= $(abspath $(BUILD))/synth_vy_track
+GATE_TRACK_DIR     := $(abspath $(BUILD))/gate_track
+GATE_TRACK_MODELS  := $(GATE_TRACK_DIR)/models
+GATE_TRACK_CASE    := full_load_lookups
+
+gate-track: gate-track-reset gate-track-smoke
+
+gate-track-netlist:
+	mkdir -p $(GATE_TRACK_DIR)
+	@test $(words $(GATE_CELLS)) -eq 5 || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@test -s $(GATE_TRACK_NETLIST)/vy_track/netlist.v || \
+	  { echo "gate: no netlist $(GATE_TRACK_NETLIST)/vy_track/netlist.v (run make synth SYNTH_TOP=vy_track)"; exit 1; }
+
+gate-track-reset: gate-track-netlist
+	iverilog -o $(GATE_TRACK_DIR)/reset.vvp -s tb_gate_reset_track dv/gate/tb_gate_reset_track.v $(GATE_CELLS) \
+	  syn/models/fakeregfile_128x64.v $(GATE_TRACK_NETLIST)/vy_track/netlist.v \
+	  > $(GATE_TRACK_DIR)/reset_build.log 2>&1 || { tail -20 $(GATE_TRACK_DIR)/reset_build.log; exit 1; }
+	set -o pipefail; vvp -n $(GATE_TRACK_DIR)/reset.vvp | tee $(GATE_TRACK_DIR)/reset.log
+	$(GATE_RESET_CHECK) $(GATE_TRACK_DIR)/reset.log track_sweep track_access
+
+gate-track-models: gate-track-netlist
+	@test $(words $(GATE_LIBERTY)) -eq 5 || { echo "gate: no ASAP7 Liberty files under FLOW_HOME"; exit 1; }
+	$(PYTHON) dv/gate/cell_models.py $(addprefix --liberty ,$(GATE_LIBERTY)) --out $(GATE_TRACK_MODELS)/asap7_cells.v \
+	  $(GATE_TRACK_NETLIST)/vy_track/netlist.v
+	$(PYTHON) dv/gate/inline_cells.py --models $(GATE_TRACK_MODELS)/asap7_cells.v \
+	  --out $(GATE_TRACK_MODELS)/vy_track/netlist.v $(GATE_TRACK_NETLIST)/vy_track/netlist.v
+
+gate-track-smoke: gate-track-models
+	set -o pipefail; $(PYTHON) dv/track_tb/run_track.py --build $(GATE_TRACK_DIR) --jobs $(JOBS) \
+	  --netlist $(GATE_TRACK_MODELS) --cell-models $(GATE_TRACK_MODELS)/asap7_cells.v \
+	  --build-timeout $(GATE_BUILD_TIMEOUT) $(GATE_TRACK_CASE) | tee $(GATE_TRACK_DIR)/smoke.log
+	grep -q '^PASS $(GATE_TRACK_CASE): ' $(GATE_TRACK_DIR)/smoke.log
+	grep -q '^1 passed, 0 failed$$' $(GATE_TRACK_DIR)/smoke.log
 
 # Place and route, unit by unit from the same configuration and SDC. The check and
 # variable-node units are laid out by their lanes, vy_ingest by its lane selector and

@@ -321,6 +321,68 @@ irq_rise                        ``irq_o`` rises
 junk_on_idle_inputs             a payload whose valid is low changes under junk
 ==============================  ===================================================
 
+Gate level
+----------
+
+``make gate-track`` runs two checks on the netlist that ``make synth SYNTH_TOP=vy_track``
+leaves in ``BUILD/synth_vy_track/vy_track/netlist.v`` (``GATE_TRACK_NETLIST`` points
+them at another synthesis folder). They use the cell models of the decoder's
+gate-level checks, and they fail at once when the netlist or the ASAP7 models are
+missing.
+
+=====================================  ==========================  ==============================
+check                                  target                      passes when
+=====================================  ==========================  ==============================
+reset from X in Icarus, through the    ``make gate-track-reset``   ``dv/gate/check_reset.py``
+reset sweep and the first accesses                                 finds a ``PASS`` line for both
+after it                                                           parts, ``track_sweep`` and
+                                                                   ``track_access``
+``full_load_lookups`` on the netlist,  ``make gate-track-smoke``   ``PASS full_load_lookups`` and
+checked by the model                                               ``1 passed, 0 failed``
+=====================================  ==========================  ==============================
+
+The reset check is ``dv/gate/tb_gate_reset_track.v``, in plain Verilog on the flow's TT
+cell models and ``syn/models/fakeregfile_128x64.v``. Every flop and macro word starts
+at X. Every input but the clock and reset is X for the 16 cycles of reset, and at the
+release the valids go low and the three ready inputs high. From then on every payload
+is X whenever its valid is low, and WSTRB, the two low address bits and the step
+field of a result are X throughout. In part ``track_sweep`` we read ``ID`` and
+``STATUS`` (busy) in the first cycles, enable SWEEP_DONE and set ``CTRL.enable`` while
+the sweep runs, and read and clear ``IRQ_STATUS`` after it. In part ``track_access``
+two lookups (block 5 at step 1, block 2047 at step 2), a decode result, an erase
+event and a 72-beat step-0 page go in, the table window reads block 2047, and the
+counters are read back. These checks run late in every cycle from the first clock edge:
+
+- every valid and ready output, ``irq_o``, ``s_axil_bresp_o`` and ``s_axil_rresp_o``
+  are known, and ``lk_rsp_o`` and ``s_axil_rdata_o`` are known while their valid is
+  high;
+- every valid and ready output and ``irq_o`` are low in reset;
+- the four streaming readies and ``irq_o`` are low in cycles 0 to 2,051 and all high
+  in cycle 2,052, the first cycle after the sweep;
+- AWREADY, WREADY and ARREADY are high whenever an access starts;
+- every register read returns its value with OKAY (``ID`` 0x5654_0100, fields 0 and 3
+  of the swept word 0x0400_0000, and ``CNT_READS``, ``CNT_RESULTS``, ``CNT_EVENTS``,
+  ``CNT_LOOKUPS`` of 1, 1, 1 and 2, ``CNT_DROPS`` and ``CNT_BAD`` of 0), and every
+  write gets OKAY;
+- each lookup gets one response with the reset step offsets, confidence 0 and pending
+  and error clear (0x0_0000_0000_0C00_F4A5 and 0x0_1810_0800_F8F0_E83C);
+- ``irq_o`` is low again after SWEEP_DONE is cleared.
+
+The smoke case runs through ``dv/track_tb/run_track.py --netlist DIR --cell-models
+FILE``, which builds ``tb_track_gate`` in Verilator from ``DIR/vy_track/netlist.v``
+rewritten by ``dv/gate/inline_cells.py``, the register-file model and the tracker
+package, at ``-O0``. ``VY_GATE`` makes ``tb_track`` instantiate ``vy_track`` without its
+``Blocks`` parameter, so a case that sets ``blocks`` fails on a netlist build. The
+model checks the whole trace as it does on the RTL. ``full_load_lookups`` runs every
+port back to back, with ``irq_o`` rising and the response ready going low.
+
+On the current netlist (21,502 cells, 50 macros) the reset check passed in 56 s and
+the smoke case in 36 s, of which 29 s went to the build. The 24 cases at 2,048 blocks
+all pass on the netlist as well, in 55 s on two jobs. A copy of the netlist with the
+reset of the RVALID flop tied off fails ``track_sweep`` with ``s_axil_rvalid_o`` X
+from the first cycle of reset, and one with ``lk_rsp_valid_o`` tied to X fails both
+parts.
+
 Faults found
 ------------
 

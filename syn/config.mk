@@ -125,3 +125,12 @@ endif
 ifeq ($(DESIGN_NAME),vy_synd_dec)
 export CORE_UTILIZATION = 35
 endif
+
+# The tracker laid out whole. Its ports meet the board, and the SDC already gives
+# vy_track the constraints of a whole block.
+# The 50 register-file macros take about 14,000 um2 of its 16,500, and with their halos
+# they would cover 70 % of a core at 50 % utilization. At 30 % they cover about 42 %,
+# which leaves the macro placer room to tile them in rows as in vy_synd_dec.
+ifeq ($(DESIGN_NAME),vy_track)
+export CORE_UTILIZATION = 30
+endif

@@ -28,6 +28,15 @@ TB_FILES = ["-F", "dv/track_tb/tb_track.f"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 BLOCKS = 2048
 
+# Gate-level build: the synthesized vy_track with its submodules, the cell models that
+# dv/gate/cell_models.py writes from the ASAP7 Liberty functions, and the register-file
+# model. The testbench still needs the tracker package for its port widths.
+NETLIST_PART = "vy_track"
+MACRO_MODELS = ["syn/models/fakeregfile_128x64.v"]
+GATE_FLAGS = ["-DVY_GATE", "-fno-dfg", "rtl/track/vy_track_pkg.sv"]
+# -Os compiles ten times slower than -O0
+GATE_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+
 
 def run(command, timeout, log, env=None):
     start = time.monotonic()
@@ -49,15 +58,38 @@ def tail(output, count=4):
     return " | ".join(line.strip() for line in output.splitlines()[-count:] if line.strip())
 
 
+def gate_files(netlist, cell_models):
+    """Cell models, macro model and netlist of a gate build, or an error text."""
+    if not cell_models:
+        return None, "no cell models given (--cell-models)"
+    missing = [model for model in cell_models if not Path(model).is_file()]
+    if missing:
+        return None, f"no cell model file {' '.join(missing)}"
+    path = Path(netlist).resolve() / NETLIST_PART / "netlist.v"
+    if not path.is_file() or path.stat().st_size == 0:
+        return None, f"no netlist {path} (run make synth SYNTH_TOP=vy_track first)"
+    cells = [str(Path(model).resolve()) for model in cell_models]
+    return [*cells, *(str(ROOT / model) for model in MACRO_MODELS), str(path)], ""
+
+
 def build(build_dir, args, blocks):
     """Builds the model of one value of Blocks, in tb_track_b<N> unless it is the default."""
-    name = "tb_track_cov" if args.coverage else "tb_track"
-    if blocks != BLOCKS:
-        name += f"_b{blocks}"
+    if args.netlist:
+        if blocks != BLOCKS:
+            return None, f"the netlist is synthesized at Blocks={BLOCKS} only"
+        files, error = gate_files(args.netlist, args.cell_models)
+        if files is None:
+            return None, f"gate build: {error}"
+        name = "tb_track_gate"
+        flags = BASE_FLAGS + GATE_FLAGS + files + TB_FILES + GATE_MAKEFLAGS
+    else:
+        name = "tb_track_cov" if args.coverage else "tb_track"
+        if blocks != BLOCKS:
+            name += f"_b{blocks}"
+        rtl = ["-F", str(Path(args.rtl).resolve())]
+        flags = (BASE_FLAGS + rtl + TB_FILES + (COVERAGE_FLAGS if args.coverage else [])
+                 + ([f"-GBlocks={blocks}"] if blocks != BLOCKS else []))
     obj = build_dir / name
-    rtl = ["-F", str(Path(args.rtl).resolve())]
-    flags = (BASE_FLAGS + rtl + TB_FILES + (COVERAGE_FLAGS if args.coverage else [])
-             + ([f"-GBlocks={blocks}"] if blocks != BLOCKS else []))
     binary = obj / "tb_track"
     stamp = Stamp(ROOT, obj, binary, [flags])
     cause = stamp.stale()
@@ -206,11 +238,17 @@ def main():
     parser.add_argument("--known-fail", action="append", default=[], metavar="NAME",
                         help="a case that may fail without failing the run")
     parser.add_argument("--rtl", default=str(ROOT / "rtl" / "vy_track.f"), help="file list of the design")
+    parser.add_argument("--netlist", metavar="DIR",
+                        help="run on the synthesized netlist DIR/vy_track/netlist.v instead of the RTL")
+    parser.add_argument("--cell-models", action="append", default=[], metavar="FILE",
+                        help="cell models of a --netlist build")
     parser.add_argument("--max-errors", type=int, default=3)
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for each step of a case")
     args = parser.parse_args()
     args.jobs = max(1, args.jobs)
+    if args.netlist and args.coverage:
+        parser.error("--netlist and --coverage cannot be combined")
 
     names = args.cases or sorted(path.stem for path in CASES.glob("*.json"))
     if not names:
@@ -225,7 +263,7 @@ def main():
     for blocks in sorted(set(blocks_of.values()), reverse=True):
         binary, info = build(build_dir, args, blocks)
         binaries[blocks] = (binary, info)
-        print(f"build Blocks={blocks}: {info}", flush=True)
+        print(f"build Blocks={blocks}{' netlist' if args.netlist else ''}: {info}", flush=True)
 
     start = time.monotonic()
     results = {}

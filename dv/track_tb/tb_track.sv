@@ -67,9 +67,14 @@ module tb_track
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The netlist is synthesized at the default Blocks and keeps no parameter
+`ifdef VY_GATE
+  vy_track u_dut (
+`else
   vy_track #(
       .Blocks(Blocks)
   ) u_dut (
+`endif
       .clk_i                (clk),
       .rst_ni               (rst_n),
       .s_axis_sense_tvalid_i(sense_tvalid),

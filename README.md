@@ -101,7 +101,10 @@ so run the units one at a time. `make gate`
 runs the smoke case on the netlist that `make synth` leaves, then a step-2 read on the
 default profile and soft steps on the worn profile (`make gate-soft`), and checks in Icarus
 Verilog 13 that the top netlist and each lane netlist leave reset from X with their
-control known. `make soak` runs the job-flow test on eleven more seeds, `make
+control known. `make gate-track` does the same for the tracker's netlist from `make synth
+SYNTH_TOP=vy_track`: it checks reset from X through the reset sweep and the first
+accesses after it (`make gate-track-reset`) and runs `full_load_lookups` against the
+tracker model (`make gate-track-smoke`). `make soak` runs the job-flow test on eleven more seeds, `make
 accuracy` runs the accuracy study, and `make track-quality` runs the tracker's
 tracking-quality study.
 
@@ -366,9 +369,7 @@ specification, at both noise levels (see the known issues).
   is 10.0, 5.4 and 4.1 % for the lower, middle and upper page. At 22 dB the four
   references of the upper page drift by different amounts, and one offset per page
   cannot keep them all clean. A lower gain or more strobes per valley are not tried.
-- The tracker has not been laid out, and no gate-level case has run on its netlist.
-  Its synthesis ran on the RTL before the sense unit's checks were moved off unreset
-  state, a change to assertions only.
+- The tracker has not been laid out.
 - Tracker cases run at 2,048, 64 and 5 blocks, and never at 1. No tracker input is
   driven to X, because Verilator gives an explicit X one value for the whole run, so
   the cases drive a fresh random value on every idle payload and unused bit instead,
