@@ -153,6 +153,12 @@ so the merged value is the minimum of at most six one-hot selected sums. The sha
 ``vy_sel6of16`` selector then picks the best six. Its two stages are the compare
 matrix and the rank-and-select.
 
+The three ECNs of a lane are ``vy_ecn`` instances, and ``vy_cnp_lane_pipe`` holds the
+rest of the lane: the entry multiply, the V2C and last delay lines, the buffer
+registers and macros, the stream muxes, the exit divide and the output delay line.
+Only the ECN operands and results pass between them, so the lane is laid out as these
+two units, and one ``vy_ecn`` layout serves all 48 ECNs of the check node.
+
 Syndrome and output
 -------------------
 

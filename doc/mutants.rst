@@ -43,10 +43,10 @@ commit-engine testbenches build in less than a minute, the check-node testbench 
 about two thirds of the time of a top-level build, and a short case stops sooner
 than a long one when a mutant survives:
 
-- A line of ``vy_cnp``, ``vy_cnp_lane``, ``vy_ecn`` or ``vy_sel6of16`` is judged by the
-  check-node testbench, which checks every C2V list of the check node against the
-  model at random degrees (``cnp_random_degrees``), or every output list of one ECN
-  (``ecn_random``).
+- A line of ``vy_cnp``, ``vy_cnp_lane``, ``vy_cnp_lane_pipe``, ``vy_ecn`` or
+  ``vy_sel6of16`` is judged by the check-node testbench, which checks every C2V list
+  of the check node against the model at random degrees (``cnp_random_degrees``), or
+  every output list of one ECN (``ecn_random``).
 - A line of the commit engine is judged by the commit-engine testbench, because the
   shipped profiles need no stalls and every top-level case commits them without
   error.
@@ -273,7 +273,7 @@ m21     ``top:smoke``               74     0     assertion ``a_ar_open`` of
                                                  ``vy_regs_axil``
 m22     ``commit:commit_random``    7      0     error code of a valid profile
 m23     ``cnp:cnp_random_degrees``  59     0     assertion ``a_fwd_result_ready`` of
-                                                 ``vy_cnp_lane``
+                                                 ``vy_cnp_lane_pipe``
 m24     ``top:smoke``               130    3     payload of the first packet
 m25     ``top:smoke``               76     10    status word
 m26     ``top:smoke``               87     2     assertion ``a_v2c_head_zero`` of

@@ -1214,9 +1214,9 @@ testbenches reach it through the instance and port names of the netlist:
 ===============  ================================================  ========================
 lane             signals                                           check
 ===============  ================================================  ========================
-``vy_cnp_lane``  ``we_i`` and ``re_i`` of ``u_v2c_buf`` and        known, low while idle
-                 ``u_fwd_buf``, ``wen_in`` and ``ren_in`` of
-                 their four macros, ``valid_o`` of
+``vy_cnp_lane``  ``we_i`` and ``re_i`` of ``u_pipe.u_v2c_buf``      known, low while idle
+                 and ``u_pipe.u_fwd_buf``, ``wen_in`` and
+                 ``ren_in`` of their four macros, ``valid_o`` of
                  ``u_fwd_ecn``, ``u_bwd_ecn`` and ``u_merge_ecn``
 ``vy_cnp_lane``  ``waddr_i`` and ``raddr_i`` of both buffers       known, 0 in reset
 ``vy_vnp_lane``  ``we_i`` and ``re_i`` of ``u_hold``,              known, low while idle

@@ -30,6 +30,7 @@ vnp/vy_vnp.sv
 vnp/vy_vnp_lane.sv
 cnp/vy_cnp.sv
 cnp/vy_cnp_lane.sv
+cnp/vy_cnp_lane_pipe.sv
 cnp/vy_ecn.sv
 synd/vy_synd.sv
 synd/vy_synd_prod.sv

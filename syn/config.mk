@@ -46,6 +46,14 @@ ifeq ($(DESIGN_NAME),vy_sel6of16)
 export VERILOG_TOP_PARAMS = W 6
 endif
 
+# The lane pipe of vy_cnp is mostly its four buffer macros, whose halos would cover
+# 56 % of a core at 50 % utilization, so the core is larger as for vy_synd_dec. Its
+# 653 ports need no larger die, because at the 0.13 um per pin of vy_mem_pipe they
+# take 85 um of the 280 um around this one.
+ifeq ($(DESIGN_NAME),vy_cnp_lane_pipe)
+export CORE_UTILIZATION = 35
+endif
+
 # Units of vy_mem and vy_sched laid out on their own
 
 # A memory bank is almost all macro area, so its core leaves room for the channels

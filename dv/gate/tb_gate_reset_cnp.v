@@ -71,23 +71,23 @@ module tb_gate_reset_cnp;
   // enables and addresses (reset in the RTL), the enables at every buffer macro and
   // the ECN valids. The enables are also taken at the macro pins, because the macro
   // model skips a write on an X enable and the X would not show further on.
-  wire [1:0] v2c_buf_enables = {u_dut.u_v2c_buf.we_i, u_dut.u_v2c_buf.re_i};
-  wire [1:0] fwd_buf_enables = {u_dut.u_fwd_buf.we_i, u_dut.u_fwd_buf.re_i};
+  wire [1:0] v2c_buf_enables = {u_dut.u_pipe.u_v2c_buf.we_i, u_dut.u_pipe.u_v2c_buf.re_i};
+  wire [1:0] fwd_buf_enables = {u_dut.u_pipe.u_fwd_buf.we_i, u_dut.u_pipe.u_fwd_buf.re_i};
   wire [31:0] buf_addresses = {
-    u_dut.u_v2c_buf.waddr_i,
-    u_dut.u_v2c_buf.raddr_i,
-    u_dut.u_fwd_buf.waddr_i,
-    u_dut.u_fwd_buf.raddr_i
+    u_dut.u_pipe.u_v2c_buf.waddr_i,
+    u_dut.u_pipe.u_v2c_buf.raddr_i,
+    u_dut.u_pipe.u_fwd_buf.waddr_i,
+    u_dut.u_pipe.u_fwd_buf.raddr_i
   };
   wire [7:0] tile_enables = {
-    u_dut.u_v2c_buf.\g_macro.g_row[0].g_col[0].u_tile .wen_in,
-    u_dut.u_v2c_buf.\g_macro.g_row[0].g_col[0].u_tile .ren_in,
-    u_dut.u_v2c_buf.\g_macro.g_row[1].g_col[0].u_tile .wen_in,
-    u_dut.u_v2c_buf.\g_macro.g_row[1].g_col[0].u_tile .ren_in,
-    u_dut.u_fwd_buf.\g_macro.g_row[0].g_col[0].u_tile .wen_in,
-    u_dut.u_fwd_buf.\g_macro.g_row[0].g_col[0].u_tile .ren_in,
-    u_dut.u_fwd_buf.\g_macro.g_row[1].g_col[0].u_tile .wen_in,
-    u_dut.u_fwd_buf.\g_macro.g_row[1].g_col[0].u_tile .ren_in
+    u_dut.u_pipe.u_v2c_buf.\g_macro.g_row[0].g_col[0].u_tile .wen_in,
+    u_dut.u_pipe.u_v2c_buf.\g_macro.g_row[0].g_col[0].u_tile .ren_in,
+    u_dut.u_pipe.u_v2c_buf.\g_macro.g_row[1].g_col[0].u_tile .wen_in,
+    u_dut.u_pipe.u_v2c_buf.\g_macro.g_row[1].g_col[0].u_tile .ren_in,
+    u_dut.u_pipe.u_fwd_buf.\g_macro.g_row[0].g_col[0].u_tile .wen_in,
+    u_dut.u_pipe.u_fwd_buf.\g_macro.g_row[0].g_col[0].u_tile .ren_in,
+    u_dut.u_pipe.u_fwd_buf.\g_macro.g_row[1].g_col[0].u_tile .wen_in,
+    u_dut.u_pipe.u_fwd_buf.\g_macro.g_row[1].g_col[0].u_tile .ren_in
   };
   wire [2:0] ecn_valids = {
     u_dut.u_fwd_ecn.valid_o, u_dut.u_bwd_ecn.valid_o, u_dut.u_merge_ecn.valid_o

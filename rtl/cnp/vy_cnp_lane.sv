@@ -2,7 +2,8 @@
 // run through a forward ECN loop, while the V2C lists and forward results of each
 // layer parity are kept in two buffers. When the last edge of a group arrives, a
 // backward ECN loop and a merge ECN walk the edges back down, and every C2V list is
-// divided by its edge coefficient and delayed to its retire cycle.
+// divided by its edge coefficient and delayed to its retire cycle. The ECNs are
+// vy_ecn, and the rest of the lane sits in vy_cnp_lane_pipe.
 module vy_cnp_lane
   import vy_pkg::*;
 #(
@@ -10,7 +11,9 @@ module vy_cnp_lane
   parameter int unsigned OutStages = 9
 ) (
   input logic clk_i,
+  // verilator lint_off SYNCASYNCNET // rst_ni also disables the assertions, that use is not a flop
   input logic rst_ni,
+  // verilator lint_on SYNCASYNCNET
 
   // Entry
   input logic  in_valid_i,
@@ -40,191 +43,96 @@ module vy_cnp_lane
   output list_t c2v_o
 );
 
-  `include "vy_assert.svh"
+  // Multiply, buffers, stream muxes and exit
+  logic  fwd_ecn_valid;
+  list_t fwd_ecn_a;
+  list_t fwd_ecn_b;
+  logic  bwd_ecn_valid;
+  list_t bwd_ecn_a;
+  list_t bwd_ecn_b;
+  logic  merge_ecn_valid;
+  list_t merge_ecn_a;
+  list_t merge_ecn_b;
+  logic  fwd_result_valid;
+  list_t fwd_result;
+  logic  bwd_result_valid;
+  list_t bwd_result;
+  logic  merge_result_valid;
+  list_t merge_result;
 
-  localparam int unsigned EcnStages = 4;
-  localparam int unsigned BufWords = 2 * MaxDeg * Groups;
-
-  function automatic list_t scale(input list_t list, input gf_t coef);
-    list_t result;
-    result = list;
-    for (int unsigned k = 0; k < Nm; k++) begin
-      result.sym[k] = vy_gf_pkg::gf_mul(list.sym[k], coef);
-    end
-    return result;
-  endfunction
-
-  // Entry multiply
-  list_t v2c_q;
-
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      v2c_q <= scale(v2c_i, in_coef_i);
-    end
-  end
-
-  // V2C delay, gives F_0 = V_0 to the forward stream
-  list_t [EcnStages-1:0] v2c_delay_q;
-
-  always_ff @(posedge clk_i) begin
-    v2c_delay_q <= {v2c_delay_q[EcnStages-2:0], v2c_q};
-  end
+  vy_cnp_lane_pipe #(
+    .BufAw    (BufAw),
+    .OutStages(OutStages)
+  ) u_pipe (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .in_valid_i          (in_valid_i),
+    .in_coef_i           (in_coef_i),
+    .v2c_i               (v2c_i),
+    .fwd_valid_i         (fwd_valid_i),
+    .fwd_from_v2c_i      (fwd_from_v2c_i),
+    .v2c_we_next_i       (v2c_we_next_i),
+    .v2c_waddr_next_i    (v2c_waddr_next_i),
+    .fwd_we_next_i       (fwd_we_next_i),
+    .fwd_waddr_next_i    (fwd_waddr_next_i),
+    .buf_re_next_i       (buf_re_next_i),
+    .v2c_raddr_next_i    (v2c_raddr_next_i),
+    .fwd_raddr_next_i    (fwd_raddr_next_i),
+    .bwd_first_i         (bwd_first_i),
+    .bwd_valid_i         (bwd_valid_i),
+    .out_valid_i         (out_valid_i),
+    .out_from_fwd_i      (out_from_fwd_i),
+    .out_from_last_i     (out_from_last_i),
+    .out_coef_i          (out_coef_i),
+    .c2v_o               (c2v_o),
+    .fwd_ecn_valid_o     (fwd_ecn_valid),
+    .fwd_ecn_a_o         (fwd_ecn_a),
+    .fwd_ecn_b_o         (fwd_ecn_b),
+    .bwd_ecn_valid_o     (bwd_ecn_valid),
+    .bwd_ecn_a_o         (bwd_ecn_a),
+    .bwd_ecn_b_o         (bwd_ecn_b),
+    .merge_ecn_valid_o   (merge_ecn_valid),
+    .merge_ecn_a_o       (merge_ecn_a),
+    .merge_ecn_b_o       (merge_ecn_b),
+    .fwd_result_valid_i  (fwd_result_valid),
+    .fwd_result_i        (fwd_result),
+    .bwd_result_valid_i  (bwd_result_valid),
+    .bwd_result_i        (bwd_result),
+    .merge_result_valid_i(merge_result_valid),
+    .merge_result_i      (merge_result)
+  );
 
   // Forward loop
-  list_t fwd_result;
-  list_t fwd_stream;
-  logic  fwd_result_valid;
-
-  assign fwd_stream = fwd_from_v2c_i ? v2c_delay_q[EcnStages-1] : fwd_result;
-
   vy_ecn u_fwd_ecn (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .valid_i(fwd_valid_i),
-    .a_i    (fwd_stream),
-    .b_i    (v2c_q),
+    .valid_i(fwd_ecn_valid),
+    .a_i    (fwd_ecn_a),
+    .b_i    (fwd_ecn_b),
     .valid_o(fwd_result_valid),
     .c_o    (fwd_result)
   );
 
-  // Buffer controls arrive a cycle early and are registered here, so that every
-  // lane drives its own macros from a flop. A shared net to the macros of all
-  // sixteen lanes does not meet the clock.
-  logic             v2c_we_q;
-  logic [BufAw-1:0] v2c_waddr_q;
-  logic             fwd_we_q;
-  logic [BufAw-1:0] fwd_waddr_q;
-  logic             buf_re_q;
-  logic [BufAw-1:0] v2c_raddr_q;
-  logic [BufAw-1:0] fwd_raddr_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      v2c_we_q    <= 1'b0;
-      v2c_waddr_q <= '0;
-      fwd_we_q    <= 1'b0;
-      fwd_waddr_q <= '0;
-      buf_re_q    <= 1'b0;
-      v2c_raddr_q <= '0;
-      fwd_raddr_q <= '0;
-    end else begin
-      v2c_we_q <= v2c_we_next_i;
-      fwd_we_q <= fwd_we_next_i;
-      buf_re_q <= buf_re_next_i;
-      if (v2c_we_next_i) begin
-        v2c_waddr_q <= v2c_waddr_next_i;
-      end
-      if (fwd_we_next_i) begin
-        fwd_waddr_q <= fwd_waddr_next_i;
-      end
-      if (buf_re_next_i) begin
-        v2c_raddr_q <= v2c_raddr_next_i;
-        fwd_raddr_q <= fwd_raddr_next_i;
-      end
-    end
-  end
-
-  // Buffers, one half per layer parity
-  list_t v2c_rdata;
-  list_t fwd_rdata;
-
-  vy_ram_1r1w #(
-    .Words(BufWords),
-    .Width(ListW)
-  ) u_v2c_buf (
-    .clk_i  (clk_i),
-    .we_i   (v2c_we_q),
-    .waddr_i(v2c_waddr_q),
-    .wdata_i(v2c_q),
-    .re_i   (buf_re_q),
-    .raddr_i(v2c_raddr_q),
-    .rdata_o(v2c_rdata)
-  );
-
-  vy_ram_1r1w #(
-    .Words(BufWords),
-    .Width(ListW)
-  ) u_fwd_buf (
-    .clk_i  (clk_i),
-    .we_i   (fwd_we_q),
-    .waddr_i(fwd_waddr_q),
-    .wdata_i(fwd_stream),
-    .re_i   (buf_re_q),
-    .raddr_i(fwd_raddr_q),
-    .rdata_o(fwd_rdata)
-  );
-
-  // Backward loop, B_{d-1} = V_{d-1} comes straight from the entry register
-  list_t bwd_result;
-  list_t bwd_stream;
-  logic  bwd_result_valid;
-
-  assign bwd_stream = bwd_first_i ? v2c_q : bwd_result;
-
+  // Backward loop
   vy_ecn u_bwd_ecn (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .valid_i(bwd_valid_i),
-    .a_i    (bwd_stream),
-    .b_i    (v2c_rdata),
+    .valid_i(bwd_ecn_valid),
+    .a_i    (bwd_ecn_a),
+    .b_i    (bwd_ecn_b),
     .valid_o(bwd_result_valid),
     .c_o    (bwd_result)
   );
 
   // Merge
-  list_t merge_result;
-  logic  merge_result_valid;
-
   vy_ecn u_merge_ecn (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .valid_i(bwd_valid_i),
-    .a_i    (fwd_rdata),
-    .b_i    (bwd_stream),
+    .valid_i(merge_ecn_valid),
+    .a_i    (merge_ecn_a),
+    .b_i    (merge_ecn_b),
     .valid_o(merge_result_valid),
     .c_o    (merge_result)
   );
-
-  // C_0 = B_1 waits as long as a merge would
-  list_t [EcnStages-1:0] last_delay_q;
-
-  always_ff @(posedge clk_i) begin
-    last_delay_q <= {last_delay_q[EcnStages-2:0], bwd_stream};
-  end
-
-  // Exit divide and delay to the retire cycle
-  list_t                 c2v;
-  list_t [OutStages-1:0] out_q;
-
-  always_comb begin
-    if (out_from_fwd_i) begin
-      c2v = fwd_stream;
-    end else if (out_from_last_i) begin
-      c2v = last_delay_q[EcnStages-1];
-    end else begin
-      c2v = merge_result;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_valid_i) begin
-      out_q[0] <= scale(c2v, out_coef_i);
-    end
-    for (int unsigned k = 1; k < OutStages; k++) begin
-      out_q[k] <= out_q[k-1];
-    end
-  end
-
-  assign c2v_o = out_q[OutStages-1];
-
-  // Checks
-  `VY_ASSERT(a_fwd_result_ready, fwd_valid_i && !fwd_from_v2c_i |-> fwd_result_valid)
-  `VY_ASSERT(a_bwd_result_ready, bwd_valid_i && !bwd_first_i |-> bwd_result_valid)
-  `VY_ASSERT(a_merge_ready,
-             out_valid_i && !out_from_fwd_i && !out_from_last_i |-> merge_result_valid)
-  `VY_ASSERT(a_one_source, !(out_from_fwd_i && out_from_last_i))
-  `VY_ASSERT(a_buf_order, !(v2c_we_q && buf_re_q && v2c_waddr_q == v2c_raddr_q))
-  `VY_ASSERT(a_fwd_buf_order, !(fwd_we_q && buf_re_q && fwd_waddr_q == fwd_raddr_q))
-  `VY_ASSERT_INIT(a_buf_fits, BufWords <= (1 << BufAw))
 
 endmodule
