@@ -28,8 +28,11 @@ set tree_latency 155
 if {$whole_block} {
   set io_clock clk
 } else {
+  # Synthesis timing has no tree, so there the port clock is ideal as well
   create_clock -name clk_ports -period $clk_period
-  set_clock_latency -source $tree_latency [get_clocks clk_ports]
+  if {![info exists ::env(VY_DATA_ONLY)]} {
+    set_clock_latency -source $tree_latency [get_clocks clk_ports]
+  }
   set io_clock clk_ports
 }
 
