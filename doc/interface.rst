@@ -128,13 +128,73 @@ bits     field           meaning
 others   --              zero
 =======  ==============  ========================================================
 
-Packets are never interleaved. A status-only packet is presented only while no
-decode packet is pending, so with ready held high it never delays a decode packet.
-The tag of a job is free again once its status beat has been accepted.
+Packets are never interleaved. The tag of a job is free again once its status beat
+has been accepted.
+
+Status-only packets
+~~~~~~~~~~~~~~~~~~~
+
+Every beat on ``m_axis`` is loaded into the output register in one cycle and
+presented from the next. A decode packet is pending from its end decision Y (after
+any wait for the output buffer, Decoder specification) up to and including the cycle
+in which its status beat is accepted, and its first payload beat leaves in Y + 2.
 
 Status-only packets leave in the order in which their jobs ended. Jobs that end in
 the same cycle, for example all jobs waiting for a read when every job is aborted,
-go in order of tag, lowest first.
+go in order of tag, lowest first. The status beat of a job that ends in cycle E is
+loaded in the first cycle L that meets all of these conditions, and it is presented
+from L + 1:
+
+- L is E + 4 or later.
+- The status-only packet before it in that order was loaded before L.
+- The output register is free in L, that is, ``m_axis_tvalid_o`` is low or the beat
+  it presents is accepted in L.
+- No decode packet is pending in L.
+
+With ``m_axis_tready_i`` held high and no decode packet pending, a status-only beat
+is therefore presented in E + 5, and the beats of jobs that end in the same cycle
+follow in consecutive cycles. A status-only beat that waits behind another
+status-only beat is presented in the cycle after that beat's handshake. One that
+waits behind a decode packet is presented two cycles after the handshake of the
+packet's status beat, because the cycle after that handshake is the first in which
+an end decision that waited for the output buffer can be taken, and such a decode
+packet goes first.
+
+A decode packet whose end decision falls in a cycle in which a status-only beat could
+otherwise be loaded goes first. A status-only beat loaded before Y goes ahead of the
+decode packet. It is presented in Y at the latest, and when it is accepted by Y + 1
+the first payload beat still leaves in Y + 2, so with ready held high a status-only
+packet never delays a decode packet.
+
+The cycle E in which a job ends is tied to a port event as follows:
+
+===========================  ========================================================
+outcome                      E
+===========================  ========================================================
+ABORTED, job waiting for     the cycle in which the mark is set, which is the cycle in
+a read                       which BVALID of the ``ABORT`` write is raised
+ABORTED, job whose read      the cycle in which its data is discarded (see Abort),
+loads or converts, or whose  normally the cycle after the mark is set
+page waits for the core
+ABORTED, job in decode       the iteration end Y_i at which the decode stops
+TIMEOUT                      the cycle of the timer expiry (Event cycles)
+READ_ERROR                   the cycle of the error response's handshake on ``rd_rsp``
+INPUT_ERROR                  the cycle in which the block takes the beat that shows
+                             the error, or, for a page that starts while another read
+                             is incomplete, the first cycle in which that page's first
+                             beat waits in the input register
+BAD_PROFILE                  the job creation, in which the block takes the page's
+                             first beat
+===========================  ========================================================
+
+For example, firmware aborts every job while tags 3 and 9 wait for their reads, and
+the output is idle with ready held high. The ``ABORT`` write is accepted in cycle 100
+and raises BVALID in 102, where both jobs end. The status beat of tag 3 is loaded in
+106 and presented in 107, and that of tag 9 is presented in 108. If a decode packet
+is pending from 104 instead and its status beat is accepted in 240, the beat of tag 3
+is loaded in 241 and presented in 242, and that of tag 9 is presented in 243. If
+another decode end decision waited for the output buffer and is taken in 241, both
+beats wait for that packet as well.
 
 Read requests and responses
 ---------------------------
@@ -209,8 +269,35 @@ and neither is one whose job ends in the cycle before it is presented. Such a
 request is sent, stays outstanding until its response, and the pages of its read
 are dropped and counted. Reset clears the queue.
 
-While ``rd_req_ready_i`` is high, a request is presented at most 34 cycles after the
-cycle in which it was queued (the number of tags plus two).
+Request timing
+~~~~~~~~~~~~~~
+
+The cycle Q in which a request is queued is the latest of three cycles: the end
+decision of the failed decode, the handshake of the response that closes the tag's
+previous request, and the cycle in which a cancelled request of the tag leaves the
+queue. The request enters the queue in Q + 2, behind every request queued before Q
+and behind the lower tags queued in Q. It reaches the head in Q + 2, or in the cycle
+after the request ahead of it leaves the queue if that is later.
+
+A request at the head leaves the queue in one of two ways. In any cycle at the head
+in which its job has already ended (in an earlier cycle), it is dropped and leaves in
+that cycle without being presented. Otherwise it leaves in the first cycle L at the
+head in which ``rd_req_valid_o`` is low or the presented request is accepted
+(``rd_req_ready_i`` high), and it is presented from L + 1. A request waiting at the
+head is dropped in the cycle after its job ends, whether or not the port is ready.
+
+With ``rd_req_ready_i`` held high every request spends exactly one cycle at the head,
+whether it is presented or dropped. A request is then presented in Q + 3, or two
+cycles after the request ahead of it leaves the queue if that is later. The latest is
+Q + 34, with the 31 other tags ahead of it.
+
+For example, tags 6, 8 and 10 fail their decodes in cycle 410 with an empty queue
+and ready held high, and the job of tag 8 is aborted and ends in 412. Tag 6 is at
+the head in 412 and presented in 413. Tag 8 reaches the head in 413, is dropped
+there, and tag 10 reaches the head in 414 and is presented in 415. Had ready been
+low from 410 until 430, tag 6 would be presented in 413 and accepted in 430, tag 8
+dropped in 413, and tag 10 would wait at the head from 414, leave in 430 and be
+presented in 431.
 
 Job outcomes
 ------------

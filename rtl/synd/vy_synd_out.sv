@@ -1,8 +1,8 @@
 // The m_axis stream. At an emitting end decision the packet is sent from a one-beat
 // output register, payload beats first and the status beat last. A payload beat is
 // half a column of the output decision buffer, so the buffer is read once for every
-// two beats, a cycle ahead of the first. Status-only packets wait in a one-entry
-// register and go out only between decode packets.
+// two beats, a cycle ahead of the first. Status-only packets wait in a two-entry
+// register and go out only between decode packets, back to back while the port is ready.
 module vy_synd_out
   import vy_pkg::*;
 #(
@@ -88,11 +88,15 @@ module vy_synd_out
   logic                     status_accept;
   status_t                  out_status;
 
-  // Status-only holding register
+  // Status-only holding register, head and second entry. The second entry keeps
+  // so_ready_o a register while a status-only beat can still be loaded every cycle.
   logic                     so_full_q;
   logic                     so_full_d;
-  logic                     so_ready_q;
+  logic                     so_next_q;
+  logic                     so_next_d;
+  logic                     so_push;
   status_only_t             so_q;
+  status_only_t             so_next_data_q;
   status_t                  so_status;
 
   always_comb begin
@@ -107,8 +111,11 @@ module vy_synd_out
   assign accept        = tvalid_q && m_axis_tready_i;
   assign status_accept = accept && tlast_q;
 
-  // A decode packet is pending from its end decision on, and status-only
-  // packets are held back from that cycle so they never delay it.
+  // A decode packet is pending from its end decision until its status beat is
+  // accepted, and status-only packets are held back over that time so they never
+  // delay it. We load the next status-only beat in the cycle after that handshake
+  // rather than in it, because an end decision that waited for the output buffer
+  // is taken in that cycle and must go first.
   assign dec_load      = busy_q && !status_loaded_q && out_ready;
   assign so_load       = so_full_q && !busy_q && !dec_take && out_ready;
 
@@ -158,7 +165,10 @@ module vy_synd_out
     end
   end
 
-  assign so_full_d = (so_full_q && !so_load) || (so_valid_i && so_ready_o);
+  // Status-only entries
+  assign so_push   = so_valid_i && so_ready_o;
+  assign so_full_d = so_next_q || (so_full_q && !so_load) || so_push;
+  assign so_next_d = (so_next_q && !so_load) || (so_full_q && !so_load && so_push);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,7 +178,7 @@ module vy_synd_out
       tvalid_q        <= 1'b0;
       tlast_q         <= 1'b0;
       so_full_q       <= 1'b0;
-      so_ready_q      <= 1'b0;
+      so_next_q       <= 1'b0;
       obuf_free_o     <= 1'b0;
     end else begin
       busy_q          <= busy_d;
@@ -177,19 +187,24 @@ module vy_synd_out
       tvalid_q        <= tvalid_d;
       tlast_q         <= tlast_d;
       so_full_q       <= so_full_d;
-      so_ready_q      <= !so_full_d;
+      so_next_q       <= so_next_d;
       obuf_free_o     <= !busy_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     tdata_q <= tdata_d;
-    if (so_valid_i && so_ready_o) begin
+    if (so_next_q && so_load) begin
+      so_q <= so_next_data_q;
+    end else if (so_push && (!so_full_q || so_load)) begin
       so_q <= so_i;
+    end
+    if (so_push) begin
+      so_next_data_q <= so_i;
     end
   end
 
-  assign so_ready_o      = so_ready_q;
+  assign so_ready_o      = !so_next_q;
   assign m_axis_tvalid_o = tvalid_q;
   assign m_axis_tdata_o  = tdata_q;
   assign m_axis_tlast_o  = tlast_q;
@@ -216,5 +231,6 @@ module vy_synd_out
   `VY_PROVE(a_load_exclusive, !(dec_load && so_load))
   `VY_PROVE(a_tuser_last, !m_axis_tvalid_o || m_axis_tuser_o == m_axis_tlast_o)
   `VY_PROVE(a_status_only_idle, !so_load || (!busy_q && !dec_take))
+  `VY_PROVE(a_so_next_full, !so_next_q || so_full_q)
 
 endmodule

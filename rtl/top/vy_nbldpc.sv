@@ -403,4 +403,60 @@ module vy_nbldpc
 
   `VY_ASSERT(a_c2v_on_retire, c2v_valid == ret_valid)
 
+`ifndef SYNTHESIS
+  // Status-only packets on time: a job that ends in cycle E has its status beat
+  // loaded in the first cycle from E + 4 on in which the output register is free
+  // and no decode packet is pending, so the beat is presented one cycle later.
+  // Beats of jobs ending together go one per cycle.
+  localparam int unsigned SoLead = 4;
+  localparam int unsigned SoCountW = TagW + 1;
+
+  logic    [  SoLead-1:0][SoCountW-1:0] so_ended_q;
+  logic    [SoCountW-1:0]               so_owed_q;
+  logic    [SoCountW-1:0]               so_due;
+  logic                                 dec_pending_q;
+  logic                                 out_free;
+  logic                                 out_free_q;
+  logic                                 so_free;
+  logic                                 so_expect_q;
+  logic                                 so_seen;
+  logic                                 out_decode;
+  /* verilator lint_off UNUSEDSIGNAL */
+  status_t                              out_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign out_status = status_t'(m_axis_tdata_o);
+  assign out_decode = (out_status.outcome == OutSuccess) || (out_status.outcome == OutFail);
+  assign out_free = !m_axis_tvalid_o || m_axis_tready_i;
+  assign so_due = so_owed_q + so_ended_q[SoLead-1];
+  assign so_free = out_free && !(dec_end_valid && dec_end.emit) && !dec_pending_q;
+  assign so_seen = m_axis_tvalid_o && out_free_q && m_axis_tlast_o && !out_decode;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      so_ended_q    <= '0;
+      so_owed_q     <= '0;
+      dec_pending_q <= 1'b0;
+      out_free_q    <= 1'b1;
+      so_expect_q   <= 1'b0;
+    end else begin
+      so_ended_q[0] <= SoCountW'($countones(u_rrc.job_end));
+      for (int unsigned k = 1; k < SoLead; k++) begin
+        so_ended_q[k] <= so_ended_q[k-1];
+      end
+      so_owed_q   <= so_due - SoCountW'((so_due != '0) && so_free);
+      so_expect_q <= (so_due != '0) && so_free;
+      out_free_q  <= out_free;
+      if (pkt_done && out_decode) begin
+        dec_pending_q <= 1'b0;
+      end
+      if (dec_end_valid && dec_end.emit) begin
+        dec_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  `VY_ASSERT(a_status_only_cycle, so_seen == so_expect_q)
+`endif
+
 endmodule
