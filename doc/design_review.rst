@@ -148,6 +148,32 @@ reviewed with the same method. Rows 17 to 20 changed the block.
      access.
 ===  ============================================  ========  ============================================  ==============================
 
+Sign-off changes
+----------------
+
+Two changes to the way the decoder is laid out came from its layouts rather than from
+a reading of the plan. They change no port, cycle or result of the design.
+
+===  ============================================  ========  ============================================  ==============================
+#    failing case                                  severity  fix                                           test or run
+===  ============================================  ========  ============================================  ==============================
+S1   A unit laid out alone times its ports         medium    The ports of a unit are timed against a       make pnr PNR_UNITS=vy_mem_bank
+     against the ideal clock, while its flops and            virtual clock whose source latency stands     (no hold buffer, hold met at
+     macros see a tree 200 to 250 ps late. Every             for the tree, 155 ps, between its insertion   WC and BC), and the other
+     port that reaches a flop or macro pin                   at WC and at BC. The whole blocks keep the    units of PNR_UNITS
+     directly needs a chain of hold buffers                  real clock, and the flow's own hold repair
+     (18,316 in vy_mem_pipe) that the design                 runs unchanged. With the WC figure alone
+     would never build, and at the flow's buffer             (225 ps) an output of vy_mem_bank launched
+     limit hold still fails at CTS.                          on the faster BC tree missed hold by
+                                                             14.3 ps.
+S2   vy_cnp_lane (46,636 cells) needs more than    medium    The lane's own logic is the module            make test-cnp, make
+     14.9 GB in detailed routing, and four runs              vy_cnp_lane_pipe and its three ECNs are       gate-reset-cnp, make pnr
+     of it never finished.                                   vy_ecn, so the lane is laid out as one ECN    PNR_UNITS="vy_ecn
+                                                             (14,567 cells, covering all 48) and one       vy_cnp_lane_pipe"
+                                                             pipe (2,952 cells and 4 macros). The lane's
+                                                             ports and latency are unchanged.
+===  ============================================  ========  ============================================  ==============================
+
 Tracker review
 --------------
 
