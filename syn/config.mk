@@ -71,6 +71,16 @@ export PLACE_DENSITY    = 0.65
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export GPL_ROUTABILITY_DRIVEN = 1
+
+# Padding did not clear that keep-out. Its markers sit on the inputs of AO221 and
+# AO32 cells all over the core, not at the macros. Both cells have five input pins
+# on adjacent M1 tracks, and 15 % of the AO221 instances (5 % of the AO32) had a
+# marker after two router passes, against about 1 % of any other cell. The x2
+# sizes have the same pins, so every size is left out. The platform sets this list
+# with a plain assignment after this file is read, so it is overridden here and
+# repeats the platform's entries.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* \
+                                 AO221x*_ASAP7* AO32x*_ASAP7*
 endif
 
 # The read rotator (lane words of the posterior and channel list) has more ports
