@@ -285,6 +285,20 @@ response. For example, with ``WAIT_LIMIT`` at 3,000 and an end decision at cycle
 10,000, the job ends TIMEOUT at 13,001 unless the last beat of its read is taken by
 then.
 
+The model also places every status-only beat and every read request to the cycle, by
+the rules of the Interface document (Status-only packets, Request timing). A
+status-only beat is loaded in the first cycle from E + 4 that follows the load of the
+beat ahead of it, in which the output register is free and no decode packet is
+pending, and it is presented in the next cycle. A request reaches the head of the
+queue in Q + 2, or in the cycle after the one ahead of it leaves, and it leaves when
+the request port is free, or is dropped there when its job has ended in an earlier
+cycle. The model takes E from its own replay, Q from the end decision, the response
+that closes the tag's previous request and the departure of a cancelled request of
+the tag, and the free cycles of both ports from the trace. For example, with the
+decode packet of another job pending from 104 to the handshake of its status beat in
+240, a job aborted while it waits for its read in 102 must have its status beat
+presented in 242.
+
 A written register value counts from the cycle of the write's BVALID, two cycles after
 its acceptance, and the model keeps the enable, both timer limits, the offsets and the
 decode settings of every cycle. A request must carry the epoch and offsets of the cycle
@@ -428,7 +442,11 @@ step-0 page taken in that cycle still meets a live tag, a ``GAMMA`` or offsets w
 the cycle in which it is taken, and a request presented before its job was aborted
 leaves after a new job has taken the tag. Another test expects an abort accepted in
 cycle a to reach a job created in a + 1 or in a + 2, the cycle of its mark, and not
-one created in a + 3.
+one created in a + 3. The tests of ``test_flow_timing.py`` work through the examples of
+the Interface document for both rules and move E and Q, the port's ready, the number of
+jobs that end together, a decode packet that meets a status-only beat and a cancelled
+request ahead in the queue, and each one checks that a beat or request one cycle early or
+late is reported.
 
 Accuracy
 --------

@@ -387,11 +387,12 @@ case                        purpose
 ``race_cfg_llr``            ``LLR_STEP0`` and ``LLR_STEP1`` writes that the register holds
                             from the cycle after a conversion start, or one cycle later:
                             only the first read of each pair converts with the new table
-``race_cfg_ofs``            ``OFS_STEP1`` and ``OFS_STEP2_LO`` rewritten at one cycle per
-                            run from three cycles before to 34 after the end decision
-                            that queues the request, so that the check of every request
-                            against the registers in the cycle before its presentation
-                            meets that cycle and the one before it
+``race_cfg_ofs``            ``OFS_STEP1`` and ``OFS_STEP2_LO`` writes that the register
+                            holds from one cycle before the cycle in which a request of
+                            that step is sampled (Q + 2 on an idle queue), from that
+                            cycle and from one cycle after it, with the request
+                            presented in Q + 3: only the last run of each step sends
+                            the old offsets
 ``race_cfg_ctrl``           a ``CTRL.epoch`` write that the register holds from the cycle
                             in which the block takes the first beat of a step-0 page of
                             the new epoch, or one cycle later: the page creates its job,
@@ -429,13 +430,18 @@ case                        purpose
                             page up to its end decision
 ``race_irq_packet``         the PACKET bit of ``IRQ_STATUS`` read one cycle before, in
                             and one cycle after the handshake of a held status beat,
-                            after a decode packet's payload and alone, with ``irq_o``
-                            rising in the cycle after it. Then a W1C clear of PACKET
+                            after a decode packet's payload (accepted in Y + 2 + 2K)
+                            and alone (accepted in E + 5, with ``m_axis_tvalid_o`` low
+                            in E + 4 and the next beat presented in E + 6), with
+                            ``irq_o`` rising in the cycle after it. Then a W1C clear of
+                            PACKET
                             accepted in cycle a meets a second status beat accepted in
                             a - 1 to a + 2: the bit is kept from a + 1 on, so ``irq_o``
                             is low in a + 2 except for a handshake in a + 1
 ``race_live_release``       four waiting jobs on profiles 0 and 1 aborted together and
-                            their status beats let through one at a time: the live jobs
+                            their status beats let through one at a time, the first
+                            in E + 5 and each one presented in the cycle after the
+                            handshake of the one ahead of it: the live jobs
                             of ``STATUS`` and ``PROF_STATUS`` read in the cycle before
                             each handshake and in it, and only the second read misses
                             the job. A step-0 page for a released tag taken in the
@@ -496,12 +502,16 @@ checks:
   to the cycle, with page and core waits taken from the formula, and whose output ready
   stayed high from the decode start to the status beat (this includes every packet
   whose decode met no wait);
-- read requests leave oldest first, where a request is queued in the first cycle in
-  which it can be sent (after its decode, and after the response that closes the
-  previous request of its tag); no request may pass an older one, whatever its tag. A
-  request whose job ended while it was queued may be missing. Behind such a cancelled
-  request the queuing cycle of the tag's next request is known only to lie between its
-  decode and its departure, so that request is never judged as overtaken;
+- the first cycle in which every read request is presented, from the queue rule of
+  the Interface document (Request timing). Q is the latest of the failed decode's end
+  decision, the handshake of the response that closes the tag's previous request and
+  the cycle in which a cancelled request of the tag leaves the queue. The request is at
+  the head from Q + 2, or from the cycle after the request ahead of it leaves, and it
+  leaves in the first cycle there in which ``rd_req_valid_o`` is low or the presented
+  request is accepted, to be presented in the next cycle. A request whose job ended in
+  an earlier cycle is dropped at the head instead and must never be presented. The
+  free cycles of the port come from the trace, so ready held low is covered. The
+  checker also keeps the older check that no request passes an older one;
 - request fields, one outstanding request per tag, and the epoch and offsets of every
   request against the registers in the cycle before its first presentation. A
   request belongs to the job of its tag that was live when it was first presented,
@@ -510,8 +520,15 @@ checks:
   request and the pages that answer it are not the new job's. Those pages, and any
   page that reaches a job before its own request has been sent, must be dropped and
   counted in ``CNT_PAGE_DROP`` (``flow_merlin``);
-- no status-only packet starts while a decode packet is pending, and status-only
-  packets leave in the order their jobs ended, lowest tag first within a cycle;
+- the first cycle in which every status-only beat is presented, from the rule of the
+  Interface document (Status-only packets). The beat of a job that ends in E is loaded
+  in the first cycle L from E + 4 that comes after the load of the status-only beat
+  ahead of it, in which the output register is free (``m_axis_tvalid_o`` low or its
+  beat accepted) and no decode packet is pending, and it must be presented in L + 1.
+  E is the model's own end cycle of the job (the abort mark or discard, the stopping
+  iteration end, the timer expiry or the error response). A decode packet is pending
+  from its end decision to the handshake of its status beat. Status-only packets also
+  leave in the order their jobs ended, lowest tag first within a cycle;
 - every counter, ``STATUS`` and the ``PACKET`` and ``PROTO_ERR`` bits of
   ``IRQ_STATUS`` exactly, at the end and after the reset, ``PROF_TIMING`` after every
   commit, and a cleared valid bit in ``PROF_STATUS`` after a table write;
@@ -561,7 +578,7 @@ completes to C + 143 of its conversion, in the cycle of a loading read's discard
 while the input loads a page of another job. None of these shows at the ports while
 the input register is empty, so the model takes them from its own replay, and it
 replays the trace until the expiries, conversion starts and discard turns no longer
-move. A request queued for a job that then ends may still leave or not. A counter
+move. A counter
 read sees every event up to the cycle of its acceptance, each in the cycle the
 Interface document gives it.
 
@@ -659,12 +676,16 @@ a ``CYCLE`` line that the aimed transfer fell in the intended cycle, and where t
 document gives the cycles on either side of a rule another outcome, the case runs
 those cycles too.
 
-A status beat has no fixed cycle of its own, so the cases that aim at its handshake
-hold it at the output. The script's ``OUT`` action sets output ready from the cycle in
-which it runs, and ``OUT last`` holds only beats with TLAST, so that a decode packet
-leaves its payload and keeps its status beat. ``race_irq_packet`` and
-``race_live_release`` raise ready for one cycle, well after the beat is presented, and
-the ``status`` label of ``CYCLE`` checks that the handshake fell in that cycle. The
+The cases that aim at the handshake of a status beat hold it at the output. The
+script's ``OUT`` action sets output ready from the cycle in which it runs, and ``OUT
+last`` holds only beats with TLAST, so that a decode packet leaves its payload and
+keeps its status beat. ``race_irq_packet`` and ``race_live_release`` raise ready for
+one cycle, in the first cycle in which the Interface document has the beat presented,
+and the ``status`` label of ``CYCLE`` checks that the handshake fell in that cycle. The
+``VALID`` action checks the level of ``m_axis_tvalid_o`` in the cycle in which it runs,
+so that a beat presented one cycle early or a beat missing in the cycle after the
+handshake ahead of it fails as well. The ``ABORT`` write of these cases is aimed, so
+that E, the cycle of its BVALID, is known to the cycle. The
 reads around a handshake are aimed as in ``race_counter_read``, one per handshake, and
 the runs take turns with the offsets.
 

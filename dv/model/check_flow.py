@@ -49,7 +49,8 @@ def main():
                f"most_queued={model.most_queued} {outcomes} "
                f"latency={model.checked_latency} checked {model.deviations} off "
                f"counters={model.counter_reads} read {model.inexact_counts} as a range "
-               f"replays={model.replays} "
+               f"replays={model.replays} timed: status_only={model.checked_beats} "
+               f"presented={model.checked_requests} dropped={model.checked_drops} "
                f"errors={len(model.errors)}")
     print(("PASS " if not model.errors else "FAIL ") + summary)
     return 0 if not model.errors else 1

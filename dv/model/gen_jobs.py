@@ -2261,26 +2261,29 @@ def race_cfg_llr(s):
     s.check_counters()
 
 
-# Cycles after the end decision that queues a request over which its offsets register
-# is rewritten, one run per cycle. A request is presented at most 34 cycles after it is
-# queued, so the runs cover the cycle before its presentation, in which the block takes
-# the offsets, whatever the queue's own delay.
-OFS_SWEEP = range(-HOLDS - 1, 35)
+# A request queued in Q on an idle queue is presented in Q + 3 with ready high, and
+# the block takes its offsets in the cycle before, Q + 2. The runs write the register
+# so that it holds the new value from the cycle before that one, from that cycle and
+# from the cycle after it.
+REQ_PRESENTED = 3
+OFS_SAMPLED = REQ_PRESENTED - 1
+OFS_SWEEP = tuple(OFS_SAMPLED - HOLDS + k for k in (-1, 0, 1))
 
 
 def race_cfg_ofs(s):
-    """OFS_STEP1 and OFS_STEP2_LO are rewritten once per run, from three cycles before
-    to 34 cycles after the end decision that queues a request of that step. The channel
-    model checks every request against the registers as they were in the cycle before
-    its first presentation, so the runs hit that cycle and the one before it whatever
-    the presentation delay."""
+    """OFS_STEP1 and OFS_STEP2_LO are rewritten once per run so that the register holds
+    the new value from one cycle before the cycle in which the block takes the offsets
+    of a request of that step, from that cycle, and from one cycle later. Each request
+    must be presented three cycles after the end decision that queues it, and the
+    channel model checks it against the registers as they were in the cycle before, so
+    only the last run of each step sends the old offsets."""
     s.begin(epoch=6, iter_max=[1, 1, 10])
     y = s.decode_end(1)
     step1 = [pack(s.offsets[1], "OFS"), pack([-20, 4, 28], "OFS")]
     step2 = [pack(s.offsets[2][:4], "OFS"), pack([-30, -2, 6, 9], "OFS")]
     w = s.bad(1)
-    for k, lead in enumerate(OFS_SWEEP):
-        step = 1 + k % 2
+    runs = [(lead, step) for lead in OFS_SWEEP for step in (1, 2)]
+    for k, (lead, step) in enumerate(runs):
         addr, values = (REG["REG_OFS_STEP1"], step1) if step == 1 else (REG["REG_OFS_STEP2_LO"], step2)
         tag = k % 32
         name = f"o{k}"
@@ -2292,7 +2295,8 @@ def race_cfg_ofs(s):
             read = s.send_read(name, w, tag=tag, step=0, last_step=1)
         s.decoded(read, 1)
         write_aimed(s, read, y + lead, addr, values[(k // 2 + 1) % 2])
-        s.request(tag, step)
+        request = s.request(tag, step, name=f"{name}.req")
+        s.add("CYCLE", request, read, y + REQ_PRESENTED)
         s.write(REG["REG_ABORT"], field("ABORT_TAG", tag))
         s.expect(tag, ABORTED, step=step)
         s.packets_seen(limit=400)
@@ -2675,41 +2679,45 @@ def race_abort_core(s):
 # at the cycles before it.
 PULSE_LEAD = 8
 
-# A decode packet's first beat leaves at Y + 2. Its status beat is let through this
-# many cycles after the last payload beat would leave with ready held high, so that
-# it surely waits by then.
-STATUS_MARGIN = 30
+# A status-only beat of a job that ends in E is presented from E + 5 on an idle output,
+# and the beat behind it from the cycle after that beat's handshake. The jobs of a run
+# wait for their reads, so they end where the abort mark is set, ABORT_MARK cycles
+# after the ABORT write that is accepted ABORT_LEAD cycles after the run's mark.
+STATUS_ONLY = 5
+ABORT_LEAD = 10
+STATUS_END = ABORT_LEAD + ABORT_MARK
 
-# Cycles from the abort of the waiting jobs to the first handshake, and between
-# handshakes
-FIRST_STATUS = 40
+# Handshakes of held status-only beats, far enough apart for a read around each
 STATUS_GAP = 12
 
 
-def pulse(s, label, at, hold=0, checks=()):
+def pulse(s, label, at, hold=0, checks=(), valid=()):
     """Output ready high in the one cycle at cycles after the label and held with hold
-    from the next cycle. checks holds (offset, level) pairs of irq_o, checked in the
-    cycles at + offset."""
+    from the next cycle. checks and valid hold (offset, level) pairs of irq_o and of
+    m_axis_tvalid_o, checked in the cycles at + offset."""
     s.add("AT", label, at - PULSE_LEAD)
     s.add(*delayed(PULSE_LEAD), "OUT", 1)
     s.add(*delayed(PULSE_LEAD + 1), "OUT", hold)
     for offset, level in checks:
         s.add(*delayed(PULSE_LEAD + offset), "IRQ", int(level))
+    for offset, level in valid:
+        s.add(*delayed(PULSE_LEAD + offset), "VALID", int(level))
 
 
 def race_irq_packet(s):
     """The PACKET bit of IRQ_STATUS takes the handshake of a status beat, which the
     output moves by holding ready low. In the first runs a decode packet leaves its
-    payload and its status beat waits up to a one-cycle pulse of ready, with a read of
-    IRQ_STATUS accepted one cycle before the handshake, in it and one cycle after. irq_o
-    rises in the cycle after the handshake.
+    payload and its status beat is accepted by a one-cycle pulse of ready in the first
+    cycle it is presented, Y + 2 + 2K, with a read of IRQ_STATUS accepted one cycle
+    before the handshake, in it and one cycle after. irq_o rises in the cycle after the
+    handshake.
 
-    Then two waiting jobs are aborted together and their status-only packets are let
-    through one at a time. The first handshake is read as above. A W1C write of PACKET
-    accepted in cycle a executes in a + 1 and clears the events before it, and the
-    second handshake falls in a - 1 to a + 2. It is kept from a + 1 on, so irq_o is low
-    in a + 2 unless the handshake falls in a + 1, and high again in a + 3 for one in
-    a + 2."""
+    Then two waiting jobs are aborted together. The first status-only beat is accepted
+    in the first cycle it is presented, E + 5, and read as above, and the second one must
+    be presented from the next cycle and waits. A W1C write of PACKET accepted in cycle
+    a executes in a + 1 and clears the events before it, and the second handshake falls
+    in a - 1 to a + 2. It is kept from a + 1 on, so irq_o is low in a + 2 unless the
+    handshake falls in a + 1, and high again in a + 3 for one in a + 2."""
     s.begin(epoch=5, iter_max=[1, 10, 10])
     packet, status = REG["IRQ_PACKET"], REG["REG_IRQ_STATUS"]
     s.write(REG["REG_IRQ_ENABLE"], packet)
@@ -2725,7 +2733,7 @@ def race_irq_packet(s):
         w, r = s.good(1)
         read = s.send_read(f"d{n}", w, tag=tag, step=0)
         s.decoded(read, r["iterations"], s.expect_decode(tag, r))
-        at = s.decode_end(r["iterations"]) + 2 + beats + STATUS_MARGIN + 3 * n
+        at = s.decode_end(r["iterations"]) + 2 + beats
         pulse(s, read, at, "last", ((0, 0), (1, 1)))
         read_aimed(s, read, at + offset, status, packet if offset >= 0 else 0, packet)
         s.add("JOIN")
@@ -2747,13 +2755,14 @@ def race_irq_packet(s):
         for tag in tags:
             s.request(tag, 1)
         s.add("OUT", 0)
-        s.write(REG["REG_ABORT"], REG["ABORT_ALL"])
         packets = [s.expect(tag, ABORTED, step=1) for tag in sorted(tags)]
         mark = s.label(f"w{n}")
         s.add("MARK", mark)
 
-        first = FIRST_STATUS + n
-        pulse(s, mark, first, 0, ((0, 0), (1, 1)))
+        # The pulse goes first, because its start lies before the abort's acceptance
+        first = STATUS_END + STATUS_ONLY
+        pulse(s, mark, first, 0, ((0, 0), (1, 1)), ((-1, 0), (0, 1), (1, 1)))
+        write_aimed(s, mark, ABORT_LEAD, REG["REG_ABORT"], REG["ABORT_ALL"])
         read_aimed(s, mark, first + offset, status, packet if offset >= 0 else 0, packet)
         s.add("JOIN")
         s.add("CYCLE", "status", mark, first)
@@ -2792,8 +2801,10 @@ def race_live_release(s):
     """The live jobs of STATUS and PROF_STATUS drop in the cycle of the handshake of a
     job's status beat, and its tag is free from the next cycle. Four jobs on profiles 0
     and 1 wait for step-1 reads and are aborted together, and their status-only packets
-    are let through one at a time, lowest tag first. Every handshake gets one read per
-    run, STATUS and PROF_STATUS in turn, in the cycle before it or in it.
+    are let through one at a time, lowest tag first. The first beat must be presented
+    from E + 5 and every later one from the cycle after the handshake of the beat ahead
+    of it. Every handshake gets one read per run, STATUS and PROF_STATUS in turn, in the
+    cycle before it or in it.
 
     In each run a step-0 page for the tag of one released job has its first beat taken
     in the cycle of that job's handshake, where the tag is still live (a step-0 page
@@ -2815,13 +2826,12 @@ def race_live_release(s):
             s.request(tag, 1)
         s.live_jobs(len(jobs))
         s.add("OUT", 0)
-        s.write(REG["REG_ABORT"], REG["ABORT_ALL"])
         packets = [s.expect(tag, ABORTED, step=1, profile=slot) for tag, slot in jobs]
         mark = s.label(f"l{n}")
         s.add("MARK", mark)
 
         # Page for a released tag, which gets a new job from the cycle after the handshake
-        handshakes = [FIRST_STATUS + STATUS_GAP * k for k in range(len(jobs))]
+        handshakes = [STATUS_END + STATUS_ONLY + STATUS_GAP * k for k in range(len(jobs))]
         tag, slot = jobs[reused]
         taken = handshakes[reused] + offset + 1
         spans = [(-1, at, profile) for at, (_, profile) in zip(handshakes, jobs)]
@@ -2837,7 +2847,10 @@ def race_live_release(s):
 
         # One read per handshake, STATUS and PROF_STATUS in turn
         for k, at in enumerate(handshakes):
-            pulse(s, mark, at)
+            valid = ((-1, 0),) if k == 0 else ()
+            pulse(s, mark, at, valid=valid + ((0, 1), (1, int(k + 1 < len(jobs)))))
+            if k == 0:
+                write_aimed(s, mark, ABORT_LEAD, REG["REG_ABORT"], REG["ABORT_ALL"])
             read_at = at + offset
             if (k + turn) % 2 == 0:
                 read_aimed(s, mark, read_at, REG["REG_STATUS"],

@@ -529,6 +529,9 @@ module tb_top;
                ));
       end
       "IRQ": if (irq !== (to_num(tokens[1]) != 0)) fail($sformatf("%s: irq_o is %b", where, irq));
+      "VALID":
+      if (m_axis_tvalid !== (to_num(tokens[1]) != 0))
+        fail($sformatf("%s: m_axis_tvalid_o is %b", where, m_axis_tvalid));
       "OUT": begin
         out_hold_last = tokens[1] == "last";
         out_hold = !out_hold_last && to_num(tokens[1]) == 0;

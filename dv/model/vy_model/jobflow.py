@@ -12,6 +12,7 @@ document, which depend on the conversion starts of the replay, so the replay is
 repeated until those no longer move.
 """
 
+import bisect
 import heapq
 from dataclasses import dataclass, field
 
@@ -41,6 +42,13 @@ HOLDS = 2
 # The conversion has read the whole strobe-count memory in C + 143, and the input
 # stalls from the cycle after the read is complete up to then
 CONV_READ = 143
+
+# A status-only beat is loaded four cycles after its job ends at the earliest, and
+# presented in the cycle after its load
+STATUS_LOAD = 4
+
+# A queued request enters the queue, and can reach its head, two cycles after Q
+QUEUE_ENTRY = 2
 
 COUNTERS = ["page_drop", "rsp_drop", "rsp_late", "decode", "proto_err", "timeout"]
 
@@ -173,6 +181,9 @@ class FlowModel:
         self.replays = 0
         self.inexact_counts = 0
         self.outcomes = {}
+        self.checked_beats = 0
+        self.checked_requests = 0
+        self.checked_drops = 0
 
     def error(self, text):
         self.errors.append(text)
@@ -529,6 +540,8 @@ class FlowModel:
         self.check_reset_ports()
         self.check_status_only()
         self.check_status_order()
+        self.check_status_timing()
+        self.check_request_timing()
         self.occupancy()
 
     def marks_for(self, job, after):
@@ -1178,6 +1191,108 @@ class FlowModel:
                            f"of tag {last[1]} (job ended at {last[0][0]})")
             previous[job.era] = (key, job.tag)
 
+    def era_end(self, era):
+        return self.resets[era] if era < len(self.resets) else NEVER
+
+    def check_status_timing(self):
+        """Every status-only beat is presented in the cycle after the load cycle that
+        the rule of the Interface document gives from its job's end, the load of the
+        beat ahead of it, the output register and the pending decode packets."""
+        busy = busy_spans((p.presented, p.accepted) for p in self.packets if p.presented is not None)
+        pending = sorted((since, job.packet.accepted) for since, _, job in self.pending)
+        beats = [p for p in self.packets if not p.payload and p.job is not None
+                 and p.job.end_window[0] < NEVER and p.presented is not None]
+        beats.sort(key=lambda p: (p.job.era, p.job.end_window[0], p.job.tag))
+        previous = {}
+        for packet in beats:
+            job = packet.job
+            end = job.end_window[0]
+            if job.end_window[1] != end:
+                continue
+            before = previous.get(job.era)
+            previous[job.era] = packet.presented - 1
+            load = status_load(end, before, busy, pending)
+            if load >= self.era_end(job.era):
+                continue
+            self.checked_beats += 1
+            if packet.presented != load + 1:
+                outcome = packet.status["outcome"]
+                name = OUTCOME_NAMES[outcome] if outcome < len(OUTCOME_NAMES) else str(outcome)
+                self.error(f"status-only beat of tag {job.tag} ({name}, "
+                           f"job ended at {end}) presented at cycle {packet.presented}, the rule gives "
+                           f"{load + 1}")
+
+    def check_request_timing(self):
+        """Every request queued by a failed decode is presented, or dropped at the head
+        of the queue, in the cycle that the queue rule of the Interface document gives
+        from its queuing cycle, the requests ahead of it and the request port."""
+        entries = []
+        for job in self.jobs:
+            for step, decided in job.queued.items():
+                ended = job.end_window[0]
+                entries.append(dict(job=job, step=step, tag=job.tag, era=job.era, decided=decided[0],
+                                    ended=ended, req=job.requests.get(step)))
+        entries.sort(key=lambda e: (e["era"], e["decided"], e["tag"]))
+        sent = {}
+        for req in self.requests:
+            sent.setdefault((self.era_of(req.cycle), req.tag), []).append(req)
+        busy = busy_spans((r.presented, r.cycle) for r in self.requests)
+        cancelled = {}
+        for _ in range(REPLAYS):
+            for entry in entries:
+                entry["queued"] = self.queue_cycle(entry, entries, sent, cancelled)
+            for era in sorted({e["era"] for e in entries}):
+                queue_departures([e for e in entries if e["era"] == era], busy, self.era_end(era))
+            left = {id(e): e["left"] for e in entries if e.get("dropped")}
+            if left == cancelled:
+                break
+            cancelled = left
+        else:
+            self.error(f"request queue still moves after {REPLAYS} passes")
+
+        matched = set()
+        for entry in entries:
+            req = entry["req"]
+            if req is not None:
+                matched.add(id(req))
+            if entry.get("left") is None:
+                continue
+            where = f"read request for tag {entry['tag']} step {entry['step']} (decode failed at {entry['decided']}"
+            where += f", queued at {entry['queued']})" if entry["queued"] != entry["decided"] else ")"
+            if entry["dropped"]:
+                self.checked_drops += 1
+                if req is not None:
+                    self.error(f"{where} presented at cycle {req.presented}, the rule drops it at the head "
+                               f"in {entry['left']} because its job ended at {entry['ended']}")
+                continue
+            self.checked_requests += 1
+            if req is None:
+                self.error(f"{where} never presented, the rule presents it at cycle {entry['presented']}")
+            elif req.presented != entry["presented"]:
+                self.error(f"{where} presented at cycle {req.presented}, the rule gives {entry['presented']}")
+        for req in self.requests:
+            if id(req) not in matched and req.job is not None:
+                self.error(f"read request for tag {req.tag} step {req.step} presented at cycle {req.presented} "
+                           f"was never queued by the model")
+
+    def queue_cycle(self, entry, entries, sent, cancelled):
+        """Q: the failed decode's end decision, the response that closes the tag's
+        previous request and the departure of a cancelled request of the tag, whichever
+        is latest, or NEVER when the job ends first."""
+        queued = entry["decided"]
+        earlier = [r for r in sent.get((entry["era"], entry["tag"]), [])
+                   if r is not entry["req"] and r.presented <= entry["decided"]]
+        if earlier:
+            closing = self.closed.get(id(max(earlier, key=lambda r: r.presented)))
+            queued = max(queued, closing["cycle"]) if closing else NEVER
+        ahead = [e for e in entries if e is not entry and e["tag"] == entry["tag"] and e["era"] == entry["era"]
+                 and e["decided"] < entry["decided"]]
+        if ahead:
+            last = max(ahead, key=lambda e: e["decided"])
+            if id(last) in cancelled:
+                queued = max(queued, cancelled[id(last)])
+        return queued if queued <= entry["ended"] else NEVER
+
     def occupancy(self):
         """Most jobs live at once, and most requests queued and not yet sent."""
         live = [(j.created, 1) for j in self.jobs] + [(j.end, -1) for j in self.jobs if j.end < NEVER]
@@ -1223,6 +1338,60 @@ class FlowModel:
                 if cycle != end:
                     self.error(f"{port} transfer offered in the first cycle after reset (cycle {end}) "
                                f"was taken at cycle {cycle}")
+
+
+def busy_spans(spans):
+    """Start cycles and end cycles of the spans in which a port presents a transfer
+    that has not been accepted yet, for next_free."""
+    spans = sorted((lo, hi) for lo, hi in spans if hi > lo)
+    return [lo for lo, _ in spans], [hi for _, hi in spans]
+
+
+def next_free(busy, cycle):
+    """First cycle from cycle on in which the port's valid is low or its transfer is
+    accepted."""
+    starts, ends = busy
+    k = bisect.bisect_right(starts, cycle) - 1
+    while k >= 0 and k < len(starts) and starts[k] <= cycle < ends[k]:
+        cycle = ends[k]
+        k = bisect.bisect_right(starts, cycle) - 1
+    return cycle
+
+
+def status_load(end, before, busy, pending):
+    """Load cycle of a status-only beat whose job ends at end: E + 4 at the earliest,
+    after the load of the beat ahead of it (before, or None), with the output register
+    free and no decode packet pending. pending holds (from, to) cycles, both included."""
+    load = end + STATUS_LOAD if before is None else max(end + STATUS_LOAD, before + 1)
+    while True:
+        load = next_free(busy, load)
+        held = [to for since, to in pending if since <= load <= to]
+        if not held:
+            return load
+        load = max(held) + 1
+
+
+def queue_departures(entries, busy, era_end=NEVER):
+    """Departures from the request queue, in queue order: sorted by Q, lower tags
+    first within a cycle. Each entry holds queued (Q, or NEVER when it is never
+    queued) and ended (the cycle its job ends), and gets head, left, dropped and
+    presented. A request is at the head from Q + 2 or the cycle after the one ahead
+    of it leaves, is dropped in a cycle at the head after its job's end, and otherwise
+    leaves when the port is free and is presented in the next cycle. Entries that
+    would leave at or after era_end are gone with the reset."""
+    left = -NEVER
+    for entry in sorted(entries, key=lambda e: (e["queued"], e["tag"])):
+        entry.update(head=None, left=None, dropped=False, presented=None)
+        if entry["queued"] >= NEVER:
+            continue
+        head = max(entry["queued"] + QUEUE_ENTRY, left + 1)
+        free = next_free(busy, head)
+        drop = max(head, entry["ended"] + 1)
+        out = min(free, drop)
+        if out + (drop > free) >= era_end:
+            continue
+        entry.update(head=head, left=out, dropped=drop <= free, presented=None if drop <= free else out + 1)
+        left = out
 
 
 def byte_word(values, mask=0xFF):
