@@ -36,7 +36,10 @@ output                 width  meaning
 =====================  =====  =======================================================
 ``valley_valid_o``     1      flop output, high in the valley operation's entry
                               cycle b+5
-``valley_o``           26     block, page type and valley of that operation
+``valley_o``           18     block and page type of that operation
+``valley_offset_o``    8      flop output, the measured valley, loaded for the
+                              operation's update cycle b+8 and held until the
+                              next read's fit replaces it
 ``read_done_o``        1      pulse in b+1 for a read that ended without a fault
 ``read_drop_o``        2      reads dropped by the beat of the previous cycle (0, 1
                               or 2)
@@ -46,7 +49,8 @@ Stages
 ~~~~~~
 
 A beat accepted in cycle c moves through five registered stages. For the last beat of
-a read, c is the cycle b of the interface.
+a read, c is the cycle b of the interface, and the valley fit adds three more stages
+behind the last one.
 
 =========  ====================================================================
 cycle      work
@@ -56,10 +60,16 @@ c          beat, header, TLAST and beat index registered, buffer read of the
 c+1        checks, ``read_drop_o`` and ``read_done_o``, buffer write of the
            beat, XOR with the buffer word and popcount of eight 16-bit groups
 c+2        sum of the eight group counts (0 to 128)
-c+3        beat count added to the gap count, or loaded on a page's first beat
+c+3        beat count added to the gap count, or loaded on a page's first
+           beat, and weighted into the fit sums P and Q
 c+4        a finished gap joins or starts a run, and the run is compared
-           with the best run of the read
-c+5        ``valley_valid_o`` high for one cycle (a flop output)
+           with the best run of the read. On the last gap the fit's numerator
+           and divisor multiples are formed
+c+5        ``valley_valid_o`` high for one cycle (a flop output), quotient bits
+           8 to 6
+c+6        quotient bits 5 to 3
+c+7        quotient bits 2 to 0, clamp and the valley selected, loaded into
+           ``valley_offset_o``
 =========  ====================================================================
 
 We split the 128-bit popcount over c+1 and c+2 because c+1 already carries the
@@ -121,12 +131,16 @@ later cycle.
 Valley pick
 ~~~~~~~~~~~
 
+A 7-strobe read places its valley at the vertex of the parabola fitted to its six
+counts (see the valley fit below). The run midpoint is kept for every 3-strobe read
+and as the fallback of a 7-strobe read with an empty gap or with Q <= 0.
+
 The winner is the gap with the smallest count, ties going by a fixed rank, and the
-valley is the midpoint of the run of adjacent gaps that share the winner's count. We
-never store the six counts. The gaps of a read finish one after the other, at least 72
-cycles apart, so we follow runs as they form and keep two of them: the current run and
-the best run. A run has a count, the offset of its lowest strobe and a rank, which is
-the lowest rank among its gaps:
+run midpoint is the midpoint of the run of adjacent gaps that share the winner's
+count. We never store the six counts. The gaps of a read finish one after the other,
+at least 72 cycles apart, so we follow runs as they form and keep two of them: the
+current run and the best run. A run has a count, the offset of its lowest strobe and a
+rank, which is the lowest rank among its gaps:
 
 =========  ==========================================
 strobes    rank of gaps 0 to 5 (0 wins a tie)
@@ -152,22 +166,76 @@ compare before the flops. The best run keeps its count, rank and midpoint.
 
 For example, with strobes at -24 to 24 in steps of 8:
 
-======================================  ===============================  ==========
-counts of gaps 0 to 5                   best run at the end              valley
-======================================  ===============================  ==========
-900, 410, 230, 230, 380, 700            gaps 2 to 3, gap 3 extends it    0
-900, 410, 230, 231, 380, 700            gap 2 alone                      -4
-0, 0, 0, 0, 0, 0                        gaps 0 to 5                      0
-50, 50, 60, 50, 70, 50                  gap 3 alone, rank 1 beats the    4
-                                        run 0 to 1 with rank 2
-60, 50, 50, 60, 50, 50                  gaps 1 to 2, the later run 4 to  -8
-                                        5 has rank 3
-======================================  ===============================  ==========
+==============================  ===============================  ========  ======
+counts of gaps 0 to 5           best run at the end              midpoint  valley
+==============================  ===============================  ========  ======
+900, 410, 230, 230, 380, 700    gaps 2 to 3, gap 3 extends it    0         1
+900, 410, 230, 231, 380, 700    gap 2 alone                      -4        1
+0, 0, 0, 0, 0, 0                gaps 0 to 5                      0         0
+50, 50, 60, 50, 70, 50          gap 3 alone, rank 1 beats the    4         4
+                                run 0 to 1 with rank 2
+60, 50, 50, 60, 50, 50          gaps 1 to 2, the later run 4 to  -8        24
+                                5 has rank 3
+==============================  ===============================  ========  ======
 
-On the last gap of a read the best midpoint, with the block and page type held from
-the read's last beat, is loaded into ``valley_o`` and ``valley_valid_o`` rises in c+5.
-A step-0 read has no gap and makes no valley. A read dropped partway leaves both runs
-as they are, and the next read's gap 0 loads them afresh.
+The valley column is what the read measures. The fourth read has Q = -60 and keeps
+its midpoint, and the fifth has Q = 10, so its flat parabola puts the vertex past the
+highest strobe and the clamp gives 24.
+
+On the last gap of a read the best midpoint is registered for the fit, the block and
+page type held from the read's last beat are loaded into ``valley_o``, and
+``valley_valid_o`` rises in c+5. A step-0 read has no gap and makes no valley. A read
+dropped partway leaves both runs and the fit sums as they are, and the next read's
+gap 0 loads them afresh.
+
+Valley fit
+~~~~~~~~~~
+
+The fit sums are accumulated per beat beside the gap count, in c+3. Each beat count
+is multiplied by the weight of its gap in P (-5, -3, -1, 1, 3, 5) and in Q (5, -1,
+-4, -4, -1, 5) and added to 18-bit signed sums, which the first beat of gap 0 loads.
+Both sums are complete in c+4 of the read's last beat, in the same cycle as the last
+gap count. A flag records whether any gap count was 0.
+
+The strobe offsets the fit needs (o_0, o_3 and o_6) and the span S = o_6 - o_0 are
+registered when the read's last beat passes its checks in c+1, because the next read
+may start in the following cycle and overwrite the offsets of the read in progress.
+
+We then compute u = floor(N / D) with N = 4 S \|P\| + 15 Q (27 bits) and D = 30 Q
+(22 bits) by restoring division, three quotient bits a cycle:
+
+=====  ==================================================================
+cycle  work
+=====  ==================================================================
+c+4    N as one multiply-add, with a negative P inverted and S added back
+       instead of a negation ahead of the multiply. D, 3 D, 5 D and 7 D as
+       constant multiples of Q. The direction (P > 0 moves down), the limit
+       (o_3 - o_0 or o_6 - o_3), the end strobe and the fallback flag
+c+5    N compared with 64 k D for k = 1 to 4. N >= 256 D saturates u,
+       otherwise bits 7 and 6 and the remainder are registered
+c+6    the remainder compared with 8 k D for k = 1 to 7, bits 5 to 3
+c+7    the remainder compared with k D for k = 1 to 7, bits 2 to 0
+=====  ==================================================================
+
+The other multiples of D are shifts of these four. In c+7 the eight valleys that the
+last three bits can give are formed while the compares run. Each is o_3 minus or plus
+the shift, or the end strobe when the shift reaches the limit or u saturated, so only
+an 8:1 select by the last digit follows the compares. ``valley_offset_o`` then takes
+the fitted valley, or the run midpoint when the read has three strobes, a gap count
+of 0 or Q <= 0. P = 0 is sent downwards, which changes nothing because u is 0 then.
+
+For example, counts 620, 310, 180, 210, 400, 830 at the step-2 strobes give P =
+1,350, Q = 4,980, N = 333,900 and D = 149,400. N is below 64 D and the remainder
+below 8 D, so bits 8 to 3 are 0, and 2 D <= N < 3 D gives u = 2. P > 0 and the
+limit is 24, so the valley is 0 - 2 = -2. Counts 100, 110, 120, 130, 140, 151 give
+N = 68,235 and D = 150, so N >= 256 D and the valley is o_0 = -24.
+
+``valley_offset_o`` is loaded in c+7 and read by the pipe in the update cycle e+3 of
+the valley operation (e = c+5), which is the first cycle the offset is needed, so the
+entry cycle b+5 of the interface is kept. The next read ends at least 216 cycles
+later, so the offset is stable long after that update, and the fit registers are
+loaded once per read and never meet the next read. Every fit path has more than
+900 ps of slack at the slow corner.
 
 Assertions
 ~~~~~~~~~~
@@ -189,6 +257,11 @@ assertion                checks
 ``a_mid_in_run``         a run's midpoint lies in [o_lo, o_(hi+1))
 ``a_rank_tie_extends``   an equal count and rank with the best run only occurs
                          when the current run is extended
+``a_fit_before_update``  the fit's three stages after the entry cycle end
+                         before the update cycle
+``a_fit_apart``          a read never ends while the previous fit is running
+``a_fit_remainder1``     the remainder after bits 8 to 6 is below 64 D
+``a_fit_remainder2``     the remainder after bits 5 to 3 is below 8 D
 =======================  ======================================================
 
 Update pipeline
@@ -285,9 +358,14 @@ as possible. The offset move is computed as
 
     raw = (K x + G v + r) >>> 3,   K = 8 - G,   r = 4 if v >= x else 3
 
-which equals x + sign(q) floor((\|q\| + 4) / 8) for q = (v - x) G. The product G v
-does not depend on the start word, so the start word only feeds a 5 x 8-bit
-multiply-add, the clamp and the LIMIT compare. The error level is computed as
+which equals x + sign(q) floor((\|q\| + 4) / 8) for q = (v - x) G. The valley v
+comes from ``valley_offset_i``, which the sense unit loads for this cycle. G is
+``GAIN`` for a field with confidence count 3 and the cold gain max(``GAIN``,
+min(2 ``GAIN``, 8)) below it. Both gains, both K and both products G v are formed from
+the configuration and v alone, and the start word's confidence count only selects
+one of each. So the start word still feeds a 5 x 8-bit multiply-add, the clamp and
+the LIMIT compare, behind a 2:1 select of K and of G v. With the default ``GAIN`` of
+4 a cold field uses G = 8 and takes the valley in full. The error level is computed as
 
     L' = ((2^A - 1) L + t + b) >> A,   b = 2^A - 1 if t >= L else 0
 
@@ -303,7 +381,10 @@ type or from the start word through the field multiplexer and the level arithmet
 the new word. The dependent path from the previous operation's result (the write-back
 register) through the start-word multiplexer has the same 71 levels. A 32-bit
 registered adder gives 62 levels in the same flow, so the update is about 1.15 times
-that adder, near 1.3 ns at the slow corner against the 2.353 ns period.
+that adder, near 1.3 ns at the slow corner against the 2.353 ns period. With the
+cold-gain select, ``make synth`` of ``vy_track`` leaves 708 ps of slack at the slow
+corner on the worst path, from the write-back register through the start-word
+multiplexer back into it.
 
 Lookup port
 -----------

@@ -10,7 +10,7 @@ drifting channel. It needs Python 3.11 with NumPy.
 ===========================  ================================================================
 file                         contents
 ===========================  ================================================================
-``arith.py``                 port formats, table fields, valley pick, offset and level updates
+``arith.py``                 port formats, table fields, valley fit, offset and level updates
 ``regs.py``                  register map, reset values, configuration as the updates use it
 ``sense.py``                 strobe-page reader with the read checks and the valley measurement
 ``tracker.py``               cycle model: operations, slots, sweep, lookups, register slave
@@ -46,10 +46,14 @@ counts the drops and complete reads, and schedules the valley operation of a sof
 read at b+5. The page-type count is checked on the first page of a read only. A
 faulty strobe-0 page that cuts an incomplete read drops two reads in one cycle, and
 both are counted. The reader only sees accepted beats, so a read that stalls while
-ready is low (disable or sweep) goes on where it stopped. The valley is the midpoint
-of the run of adjacent gaps that share the winning count, so with counts 900, 410,
-230, 230, 380, 700 at the default step-2 strobes the run is gaps 2 and 3 and the
-valley is 0.
+ready is low (disable or sweep) goes on where it stopped. The valley of a 7-strobe
+read is the vertex of the parabola fitted to its six counts, and the midpoint of the
+run of adjacent gaps that share the winning count where a count is 0, where the
+counts do not curve upwards, and for every 3-strobe read. With counts 900, 410, 230,
+230, 380, 700 at the default step-2 strobes the fit gives 1, where the run of gaps 2
+and 3 alone would give 0. The valley operation then takes the gain from the field's
+confidence count as it stands before the operation, so a cold field moves by twice
+``GAIN`` (at most 8) on its first three valleys.
 
 The register slave holds one write and one read. AWREADY, WREADY and ARREADY are
 high whenever the slave holds no access on that channel, from cycle 0 on. The two
@@ -141,48 +145,58 @@ step, and ``never`` means they were not held at the end.
 Results
 ~~~~~~~
 
-The full run (8 pages, 24 steps, seed 1, ``--jobs 2``) takes 113 s and misses 12 of
-its 18 targets. The figures are the worst over pages and steps from the fourth soft
+The full run (8 pages, 24 steps, seed 1, ``--jobs 3``) takes about 40 s and misses 9
+of its 18 targets. The figures are the worst over pages and steps from the fourth soft
 read on, and the error counts are the means over pages at step 24:
 
 ===  ========  ========  ======  ===========  ============  ==========  =======  =====  =======
 SNR  page      distance  excess  excess bits  clean misses  soft reads  tracked  best   per ref
 ===  ========  ========  ======  ===========  ============  ==========  =======  =====  =======
-13   lower     5         60.0 %  18           0             never       42.4     37.6   37.6
-13   middle    7         26.1 %  43           0             never       183.2    170.8  81.9
-13   upper     5         18.9 %  55           0             never       411.0    393.5  166.1
+13   lower     4         45.5 %  11           0             never       39.9     37.6   37.6
+13   middle    4         18.5 %  15           0             12          174.9    170.8  81.9
+13   upper     3         14.7 %  19           0             7           403.2    393.5  166.1
 22   lower     0         0 %     0            0             1           0.0      0.0    0.0
 22   middle    0         0 %     0            0             1           0.0      0.0    0.0
-22   upper     5         200 %   4            8             never       2.0      1.5    0.0
+22   upper     5         200 %   3            8             never       1.9      1.5    0.0
 ===  ========  ========  ======  ===========  ============  ==========  =======  =====  =======
 
-Every target is met at 22 dB on the lower and middle pages, and missed on the upper
-page and at 13 dB:
+The distance target is met at 13 dB, and every target at 22 dB on the lower and middle
+pages. The excess and soft-read targets are missed at 13 dB, and all three on the 22 dB
+upper page:
 
 ===  ========  ========  ======  ==========
 SNR  page      distance  excess  soft reads
 ===  ========  ========  ======  ==========
-13   lower     MISS      MISS    MISS
-13   middle    MISS      MISS    MISS
-13   upper     MISS      MISS    MISS
+13   lower     PASS      MISS    MISS
+13   middle    PASS      MISS    MISS
+13   upper     PASS      MISS    MISS
 22   lower     PASS      PASS    PASS
 22   middle    PASS      PASS    PASS
 22   upper     MISS      MISS    MISS
 ===  ========  ========  ======  ==========
 
+Seeds 2 and 3 miss 7 and 10 targets. On seed 2 the 13 dB upper page meets all three
+and the 22 dB upper page meets the distance, while the 13 dB lower page misses its
+distance by one unit. On seed 3 the 22 dB upper page meets the distance, and the 22 dB
+middle page has three reads with errors where the best offset has none.
+
 At 13 dB the error count of one page is a noisy function of the offset, so the offset
 of fewest errors can move by a few units between reads, and the minimum over 129
 offsets tends to sit below what a read at the same offset gives on average. Both work
-against the distance and excess figures. At 22 dB the upper page's four references
-drift by different amounts, and no single offset keeps all of them clean, which is
-what the per-reference column shows.
+against the distance and excess figures. Every read sees the same cells, so their
+counting noise does not average out over reads, and smoothing the valley over reads
+only adds lag. At 22 dB the upper page's four references drift by different amounts,
+and no single offset keeps all of them clean, which is what the per-reference column
+shows.
 
 Tests
 -----
 
 ``tests/test_track_arith.py`` checks the arithmetic against the specification's
-formulas and examples, among them the valley runs with the winning gap inside and at
-either end of its run. ``tests/track_traces.py`` holds the small bench that drives the
+formulas and examples: the valley fit worked by hand, its rounding at exactly half a
+unit, its clamp to the strobes and its fallbacks to the run midpoint, the valley runs
+with the winning gap inside and at either end of its run, and the gain at every
+confidence count. ``tests/track_traces.py`` holds the small bench that drives the
 model as the block and writes the trace of the run, which the other test files share.
 ``tests/test_track_timing.py`` drives it through short scenarios and checks cycle
 numbers derived from the interface: the lookup window, slot priorities, the response

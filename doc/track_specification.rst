@@ -19,12 +19,62 @@ over the page's references. We call it the count of gap k, for k = 0 to n-2:
 
     count_k = popcount(page_k XOR page_(k+1)), over all 9,216 bits
 
-The emptiest gap is the valley. The gap with the smallest count wins. Among equal
-counts the gap whose centre index is nearest (n-2)/2 wins, and among those the lower
-gap. So the order of preference at equal counts is 0, 1 for three strobes and 2, 3,
-1, 4, 0, 5 for seven. The winning gap g then widens to the run of adjacent gaps that
-share its count, from gap lo up to gap hi, and the measured valley v is the midpoint
-of the run's outer strobe offsets, rounded towards minus infinity:
+A read of seven strobes places the valley at the vertex of a parabola fitted to its
+six counts by least squares, with the gap centres as abscissae. Two integer sums carry
+the fit, the slope P and the curvature Q, each up to a positive factor:
+
+    P = -5 count_0 - 3 count_1 - count_2 + count_3 + 3 count_4 + 5 count_5
+    Q =  5 count_0 - count_1 - 4 count_2 - 4 count_3 - count_4 + 5 count_5
+
+For evenly spaced strobes the vertex lies 2 (o_6 - o_0) P / (15 Q) below the centre
+strobe o_3. We round that distance half away from zero, keep it within the strobes and
+use the same formula for uneven strobes:
+
+    S = o_6 - o_0
+    u = floor((4 S |P| + 15 Q) / (30 Q))
+    v = o_3 - min(u, o_3 - o_0)    if P > 0
+    v = o_3 + min(u, o_6 - o_3)    if P <= 0
+
+The fit is used when every count is above 0 and Q > 0. In every other case, and for
+every read of three strobes, v is the run midpoint below. A gap without a cell already
+shows where the valley is, and where Q <= 0 the counts do not curve upwards, so the
+parabola has no minimum.
+
+The strobes of a read ascend strictly within -128 to 127, so S is at most 255 and
+the clamp never lets u above 252. The division therefore needs 8 quotient bits. The
+numerator is compared with 256 times the divisor first, and when it is not below, u
+is taken as 256 and the clamp decides. The widths are:
+
+==============================  ==========================  ==========================
+quantity                        range                       width
+==============================  ==========================  ==========================
+count_k                         0 to 9,216                  14 bits, unsigned
+P                               -82,944 to 82,944           18 bits, signed
+Q                               -92,160 to 92,160           18 bits, signed
+S                               6 to 255                    8 bits, unsigned
+4 S |P| + 15 Q, for Q > 0       up to 85,985,280            27 bits, unsigned
+30 Q, for Q > 0                 30 to 2,764,800             22 bits, unsigned
+u after the clamp               0 to 252                    8 bits, unsigned
+==============================  ==========================  ==========================
+
+For example, strobes at -24, -16, -8, 0, 8, 16, 24 with counts 620, 310, 180, 210,
+400, 830 give P = 1,350 and Q = 4,980. Then u = floor((4 * 48 * 1,350 + 15 * 4,980) /
+(30 * 4,980)) = floor(333,900 / 149,400) = 2, the unrounded distance being 1.73, and
+P > 0 puts the valley below the centre at v = -2. Counts 900, 410, 230, 230, 380, 700
+give P = -1,090, Q = 5,370 and u = floor(289,830 / 161,100) = 1, so v = 1. A distance
+of exactly one half rounds away from the centre: counts 35, 22, 14, 8, 9, 40 give P =
+-20 and Q = 256, so 2 * 48 * 20 / (15 * 256) = 0.5 and v = 1. Counts 100, 110, 120,
+130, 140, 151 give P = 355, Q = 5 and u = 454, which the clamp cuts to 24, so v = -24.
+
+Run midpoint
+~~~~~~~~~~~~
+
+The gap with the smallest count wins. Among equal counts the gap whose centre index is
+nearest (n-2)/2 wins, and among those the lower gap. So the order of preference at
+equal counts is 0, 1 for three strobes and 2, 3, 1, 4, 0, 5 for seven. The winning gap
+g then widens to the run of adjacent gaps that share its count, from gap lo up to gap
+hi, and the run midpoint is the midpoint of the run's outer strobe offsets, rounded
+towards minus infinity:
 
     v = floor((o_lo + o_(hi+1)) / 2)
 
@@ -36,16 +86,20 @@ stays empty.
 
 For example, strobes at -24, -16, -8, 0, 8, 16, 24 with counts 900, 410, 230, 230, 380,
 700 tie gaps 2 and 3 on count and on distance from the centre, so gap 2 wins. Gap 3
-shares its count, so the run is gaps 2 and 3 and v = floor((-8 + 8) / 2) = 0. With
-counts 900, 410, 230, 231, 380, 700 gap 2 wins alone and v = floor((-8 + 0) / 2) = -4.
-With every count 0 the run is all six gaps and v = 0.
+shares its count, so the run is gaps 2 and 3 and its midpoint is floor((-8 + 8) / 2) =
+0. With counts 900, 410, 230, 231, 380, 700 gap 2 wins alone and the midpoint is
+floor((-8 + 0) / 2) = -4. Both reads have no empty gap and Q > 0, so their valley is
+the fit's 1. With every count 0 the run is all six gaps and v = 0, and counts 50, 20, 0,
+5, 30, 80 give v = -4 from gap 2 alone.
 
 Offset update
 -------------
 
-A valley operation with valley v on a field with offset x, gain G (``GAIN``) and
-limits ``OFS_MIN`` and ``OFS_MAX``:
+A valley operation with valley v on a field with offset x and confidence count C,
+gain ``GAIN`` and limits ``OFS_MIN`` and ``OFS_MAX``:
 
+    G    = max(GAIN, min(2 * GAIN, 8))   if C < 3
+    G    = GAIN                          if C = 3
     d    = v - x
     q    = d * G
     m    = sign(q) * floor((|q| + 4) / 8)
@@ -56,6 +110,24 @@ So the offset moves by G/8 of the distance to the valley, rounded to nearest wit
 ties away from zero. When raw is outside the limits a LIMIT alarm is raised. The
 confidence count rises by one and saturates at 3. Level, armed and pending are kept,
 except that pending is set when the alarm enters the queue.
+
+The default word of a sweep or an erase has confidence 0, so a field starts cold,
+and a table write sets whatever count firmware gives. The first three valley
+operations of a cold field use twice ``GAIN``, at most 8 and never less than
+``GAIN``. With the reset ``GAIN`` of 4 they take the valley in full, and every later
+one moves half way. A ``GAIN`` of 0 holds the offset, and a ``GAIN`` of 8 or more is
+used as it is:
+
+================  ====  ====  ====  ====  ========  =========
+``GAIN``          0     1     2     3     4 to 8    9 to 15
+================  ====  ====  ====  ====  ========  =========
+G for C < 3       0     2     4     6     8         ``GAIN``
+G for C = 3       0     1     2     3     ``GAIN``  ``GAIN``
+================  ====  ====  ====  ====  ========  =========
+
+For example, with ``GAIN`` 4 a cold field at offset 0 that sees valleys -10, -13, -20,
+-30 and -30 moves to -10, -13, -20, then by -40/8 = -5 to -25 and by -20/8 rounded
+away from zero to -28.
 
 Error level
 -----------

@@ -63,6 +63,7 @@ module vy_track
   // Valley operations
   logic                           valley_valid;
   valley_t                        valley;
+  ofs_t                           valley_offset;
   logic                           read_done;
   logic                     [1:0] read_drop;
 
@@ -110,6 +111,7 @@ module vy_track
       .s_axis_tuser_i (s_axis_sense_tuser_i),
       .valley_valid_o (valley_valid),
       .valley_o       (valley),
+      .valley_offset_o(valley_offset),
       .read_done_o    (read_done),
       .read_drop_o    (read_drop)
   );
@@ -125,6 +127,7 @@ module vy_track
       .sweep_done_o      (sweep_done),
       .valley_valid_i    (valley_valid),
       .valley_i          (valley),
+      .valley_offset_i   (valley_offset),
       .res_valid_i,
       .res_ready_o,
       .res_i,

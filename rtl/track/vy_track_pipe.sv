@@ -24,6 +24,7 @@ module vy_track_pipe
 
     input logic    valley_valid_i,
     input valley_t valley_i,
+    input ofs_t    valley_offset_i,
 
     input  logic               res_valid_i,
     output logic               res_ready_o,
@@ -73,7 +74,6 @@ module vy_track_pipe
     logic             has_ptype;
     block_t           block;
     ptype_t           ptype;
-    ofs_t             valley;
     logic             failed;
     logic [CorrW-1:0] corrected;
   } op_t;
@@ -82,6 +82,7 @@ module vy_track_pipe
   localparam int unsigned GainFrac = 3;
   localparam int unsigned GainSw = GainW + 1;
   localparam int unsigned GainUnit = 1 << GainFrac;
+  localparam logic [GainW-1:0] GainColdMax = GainW'(8);
   localparam int unsigned OfsSumW = 14;
   localparam int unsigned RawW = OfsSumW - GainFrac;
   localparam int unsigned MarkW = SumW + LevelFrac;
@@ -155,7 +156,6 @@ module vy_track_pipe
       op_entry.has_ptype = 1'b1;
       op_entry.block     = valley_i.block;
       op_entry.ptype     = valley_i.ptype;
-      op_entry.valley    = valley_i.valley;
     end else if (sweep_active_q) begin
       op_entry.kind       = OpDefault;
       op_entry.sweep_last = sweep_block_q == LastBlock;
@@ -275,11 +275,21 @@ module vy_track_pipe
   assign start_word = fwd_prev3_q ? word4_q : base3_q;
   assign field      = start_word[op3_q.ptype];
 
-  // Offset move. We fold x + round(q / 8) into (K * x + v * GAIN + r) >>> 3 with
-  // K = 8 - GAIN and r = 4 for q >= 0, 3 for q < 0, so the start word meets a single
+  // Offset move. We fold x + round(q / 8) into (K * x + v * G + r) >>> 3 with
+  // K = 8 - G and r = 4 for q >= 0, 3 for q < 0, so the start word meets a single
   // small multiply-add instead of a subtract, multiply, rounding and add in series.
+  // G depends on the field's confidence, so both gains are prepared and the start
+  // word only selects one.
+  logic        [  GainW-1:0] gain_double;
+  logic        [  GainW-1:0] gain_cold;
+  logic signed [ GainSw-1:0] gain_warm_signed;
+  logic signed [ GainSw-1:0] gain_cold_signed;
+  logic signed [ GainSw-1:0] gain_warm_inv;
+  logic signed [ GainSw-1:0] gain_cold_inv;
+  logic signed [OfsSumW-1:0] valley_gain_warm;
+  logic signed [OfsSumW-1:0] valley_gain_cold;
+  logic                      field_cold;
   logic signed [ GainSw-1:0] gain_inv;
-  logic signed [ GainSw-1:0] gain_signed;
   logic signed [OfsSumW-1:0] valley_gain;
   logic signed [OfsSumW-1:0] round_add;
   logic signed [OfsSumW-1:0] offset_sum;
@@ -288,14 +298,27 @@ module vy_track_pipe
   logic                      under_min;
   ofs_t                      offset_new;
 
-  assign gain_signed = $signed({1'b0, cfg_i.gain});
-  assign gain_inv    = $signed(GainSw'(GainUnit)) - gain_signed;
-  assign valley_gain = OfsSumW'(op3_q.valley) * OfsSumW'(gain_signed);
-  assign round_add   = (op3_q.valley >= field.offset) ? OfsSumW'(4) : OfsSumW'(3);
-  assign offset_sum  = OfsSumW'(field.offset) * OfsSumW'(gain_inv) + valley_gain + round_add;
-  assign offset_raw  = RawW'(offset_sum >>> GainFrac);
-  assign over_max    = offset_raw > RawW'(cfg_i.ofs_max);
-  assign under_min   = offset_raw < RawW'(cfg_i.ofs_min);
+  // Cold gain max(GAIN, min(2 GAIN, 8)). The doubled gain may lose its top bit, but
+  // only when GAIN is 8 or more, where GAIN itself is taken.
+  assign gain_double = {cfg_i.gain[GainW-2:0], 1'b0};
+  assign gain_cold = (cfg_i.gain >= GainColdMax) ? cfg_i.gain :
+      (gain_double > GainColdMax) ? GainColdMax : gain_double;
+
+  assign gain_warm_signed = $signed({1'b0, cfg_i.gain});
+  assign gain_cold_signed = $signed({1'b0, gain_cold});
+  assign gain_warm_inv = $signed(GainSw'(GainUnit)) - gain_warm_signed;
+  assign gain_cold_inv = $signed(GainSw'(GainUnit)) - gain_cold_signed;
+  assign valley_gain_warm = OfsSumW'(valley_offset_i) * OfsSumW'(gain_warm_signed);
+  assign valley_gain_cold = OfsSumW'(valley_offset_i) * OfsSumW'(gain_cold_signed);
+
+  assign field_cold = field.conf != ConfW'(ConfMax);
+  assign gain_inv = field_cold ? gain_cold_inv : gain_warm_inv;
+  assign valley_gain = field_cold ? valley_gain_cold : valley_gain_warm;
+  assign round_add = (valley_offset_i >= field.offset) ? OfsSumW'(4) : OfsSumW'(3);
+  assign offset_sum = OfsSumW'(field.offset) * OfsSumW'(gain_inv) + valley_gain + round_add;
+  assign offset_raw = RawW'(offset_sum >>> GainFrac);
+  assign over_max = offset_raw > RawW'(cfg_i.ofs_max);
+  assign under_min = offset_raw < RawW'(cfg_i.ofs_min);
 
   always_comb begin
     if (over_max) begin
@@ -493,6 +516,8 @@ module vy_track_pipe
   `VY_PROVE(a_sweep_busy, !sweep_active_q || busy_q)
   `VY_PROVE(a_sweep_block_range, 32'(sweep_block_q) < Blocks)
   `VY_PROVE(a_sweep_done_busy, !sweep_done_o || busy_o)
+  `VY_PROVE(a_gain_cold,
+            gain_cold >= cfg_i.gain && (gain_cold <= GainColdMax || gain_cold == cfg_i.gain))
   `VY_ASSERT(a_sweep_step,
              sweep_slot && sweep_block_q != LastBlock |=> sweep_active_q && sweep_block_q == $past
              (sweep_next))

@@ -134,9 +134,9 @@ package vy_track_pkg;
 
   localparam int unsigned AlarmW = $bits(alarm_t);
 
-  // Valley operation from the sense unit, valid in its entry cycle
+  // Valley operation from the sense unit, valid in its entry cycle. Its valley offset
+  // follows separately in the update cycle.
   typedef struct packed {
-    ofs_t   valley;
     ptype_t ptype;
     block_t block;
   } valley_t;

@@ -1,9 +1,10 @@
 // Strobe-page intake of the tracker. Every beat is registered, checked against the
 // read in progress and written into a one-page buffer, while the beat of the previous
-// strobe is read back, XORed with it and counted into the current gap. Finished gaps
-// are grouped into runs of equal adjacent counts, and the run holding the winning gap
-// is kept as the best run of the read. After the last page of a 3- or 7-strobe read
-// the midpoint of that run leaves as a valley operation, four cycles after read_done_o.
+// strobe is read back, XORed with it and counted into the current gap and into the
+// slope and curvature sums of the parabola fit. Finished gaps are grouped into runs of
+// equal adjacent counts, and the midpoint of the best run is the fallback valley. The
+// valley operation leaves four cycles after read_done_o, and the fitted valley follows
+// on valley_offset_o three cycles later, in the operation's update cycle.
 module vy_track_sense
   import vy_track_pkg::*;
 #(
@@ -23,6 +24,7 @@ module vy_track_sense
 
     output logic          valley_valid_o,
     output valley_t       valley_o,
+    output ofs_t          valley_offset_o,
     output logic          read_done_o,
     output logic    [1:0] read_drop_o
 );
@@ -41,6 +43,34 @@ module vy_track_sense
   localparam logic [BeatW-1:0] BeatOver = BeatW'(BeatsPerPage);
   localparam logic [StepW-1:0] StepBad = 2'd3;
   localparam logic [PtW-1:0] PtypeQlcOnly = 2'd3;
+
+  // Valley fit. The shift u = floor(N / D), with N = 4 S |P| + 15 Q and D = 30 Q, is
+  // found three bits a cycle, and N >= 256 D saturates it.
+  localparam int unsigned FitSumW = 18;
+  localparam int unsigned WeightW = 4;
+  localparam int unsigned SpanW = OfsW;
+  localparam int unsigned NumeratorW = 27;
+  localparam int unsigned DivisorW = 22;
+  localparam int unsigned MultipleW = DivisorW + 3;
+  localparam int unsigned Remainder1W = DivisorW + 6;
+  localparam int unsigned Remainder2W = DivisorW + 3;
+  localparam int unsigned Trial1W = DivisorW + 9;
+  localparam int unsigned Trial2W = Remainder1W + 1;
+  localparam int unsigned Trial3W = Remainder2W + 1;
+  localparam int unsigned DigitW = 3;
+  localparam int unsigned QuotientHighW = 5;
+  localparam int unsigned FitSteps = 3;
+
+  // Fit weights of gaps 0 to 5, gap 0 at the right. A strobe-0 beat gives gap 7 and
+  // counts into nothing. The weights are tables rather than case functions, because
+  // the line coverage of Verilator never counts a case arm that returns.
+  typedef logic signed [WeightW-1:0] weight_t;
+  localparam weight_t [7:0] SlopeWeights = {
+    4'sd0, 4'sd0, 4'sd5, 4'sd3, 4'sd1, -4'sd1, -4'sd3, -4'sd5
+  };
+  localparam weight_t [7:0] CurveWeights = {
+    4'sd0, 4'sd0, 4'sd5, -4'sd1, -4'sd4, -4'sd4, -4'sd1, 4'sd5
+  };
 
   // Strobe index of the last page of a read
   function automatic logic [StrobeW-1:0] last_strobe(input step_t step);
@@ -99,9 +129,10 @@ module vy_track_sense
   } pick_ctl_t;
 
   typedef struct packed {
-    logic      count;
-    logic      page_first;
-    pick_ctl_t pick;
+    logic               count;
+    logic               page_first;
+    logic [StrobeW-1:0] gap;
+    pick_ctl_t          pick;
   } count_ctl_t;
 
   // Intake
@@ -123,8 +154,15 @@ module vy_track_sense
   step_t                                       read_step_q;
   logic        [ StrobeW-1:0]                  read_next_q;
   ofs_t                                        read_offset_q;
+  ofs_t                                        read_first_q;
+  ofs_t                                        read_centre_q;
   block_t                                      valley_block_q;
   ptype_t                                      valley_ptype_q;
+  logic                                        valley_seven_q;
+  logic        [   SpanW-1:0]                  valley_span_q;
+  ofs_t                                        valley_low_q;
+  ofs_t                                        valley_centre_q;
+  ofs_t                                        valley_high_q;
 
   // Count pipeline
   logic        [   AxisW-1:0]                  prev_data;
@@ -135,6 +173,10 @@ module vy_track_sense
   count_ctl_t                                  ctl_pop_q;
   logic        [    GapW-1:0]                  gap_count_q;
   pick_ctl_t                                   ctl_gap_q;
+  logic signed [ FitSumW-1:0]                  slope_term;
+  logic signed [ FitSumW-1:0]                  curve_term;
+  logic signed [ FitSumW-1:0]                  slope_q;
+  logic signed [ FitSumW-1:0]                  curve_q;
 
   // Valley pick
   logic        [    GapW-1:0]                  run_count_q;
@@ -150,6 +192,8 @@ module vy_track_sense
   ofs_t                                        extended_mid;
   ofs_t                                        run_mid;
   logic                                        run_wins;
+  logic                                        gap_empty;
+  logic                                        gap_empty_q;
   logic                                        valley_valid_q;
   valley_t                                     valley_q;
 
@@ -282,17 +326,24 @@ module vy_track_sense
   // Page and read state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      page_live_q    <= 1'b0;
-      page_hdr_q     <= '0;
-      page_low_q     <= '0;
-      read_state_q   <= ReadIdle;
-      read_block_q   <= '0;
-      read_ptype_q   <= '0;
-      read_step_q    <= '0;
-      read_next_q    <= '0;
-      read_offset_q  <= '0;
-      valley_block_q <= '0;
-      valley_ptype_q <= '0;
+      page_live_q     <= 1'b0;
+      page_hdr_q      <= '0;
+      page_low_q      <= '0;
+      read_state_q    <= ReadIdle;
+      read_block_q    <= '0;
+      read_ptype_q    <= '0;
+      read_step_q     <= '0;
+      read_next_q     <= '0;
+      read_offset_q   <= '0;
+      read_first_q    <= '0;
+      read_centre_q   <= '0;
+      valley_block_q  <= '0;
+      valley_ptype_q  <= '0;
+      valley_seven_q  <= 1'b0;
+      valley_span_q   <= '0;
+      valley_low_q    <= '0;
+      valley_centre_q <= '0;
+      valley_high_q   <= '0;
     end else if (beat_valid_q) begin
       page_live_q <= beat_ok;
 
@@ -307,6 +358,12 @@ module vy_track_sense
         read_step_q   <= hdr.step;
         read_next_q   <= hdr.strobe + 1'b1;
         read_offset_q <= hdr.offset;
+        if (new_read) begin
+          read_first_q <= hdr.offset;
+        end
+        if (hdr.strobe == 3'd3) begin
+          read_centre_q <= hdr.offset;
+        end
       end
 
       // An abandoned read is dropped, but its strobe-0 successor still starts
@@ -318,9 +375,16 @@ module vy_track_sense
         read_state_q <= ReadIdle;
       end
 
+      // The strobe offsets are held here because the next read may start in the
+      // following cycle, while the fit still needs them
       if (read_end) begin
-        valley_block_q <= hdr.block;
-        valley_ptype_q <= hdr.ptype;
+        valley_block_q  <= hdr.block;
+        valley_ptype_q  <= hdr.ptype;
+        valley_seven_q  <= hdr.step == 2'd2;
+        valley_span_q   <= SpanW'(hdr.offset - read_first_q);
+        valley_low_q    <= read_first_q;
+        valley_centre_q <= read_centre_q;
+        valley_high_q   <= hdr.offset;
       end
     end
   end
@@ -342,6 +406,7 @@ module vy_track_sense
     end else begin
       ctl_group_q.count          <= beat_valid_q && beat_ok && !new_read;
       ctl_group_q.page_first     <= first;
+      ctl_group_q.gap            <= hdr.strobe - 3'd1;
       ctl_group_q.pick.gap_end   <= beat_valid_q && page_end && !new_read;
       ctl_group_q.pick.gap_first <= (hdr.strobe == 3'd1);
       ctl_group_q.pick.read_end  <= beat_valid_q && read_end && !new_read;
@@ -367,15 +432,27 @@ module vy_track_sense
     end
   end
 
-  // Gap count
+  // Gap count and fit sums
+  assign slope_term = FitSumW'(SlopeWeights[ctl_pop_q.gap]) * FitSumW'($signed({1'b0, beat_pop_q}));
+  assign curve_term = FitSumW'(CurveWeights[ctl_pop_q.gap]) * FitSumW'($signed({1'b0, beat_pop_q}));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gap_count_q <= '0;
       ctl_gap_q   <= '0;
+      slope_q     <= '0;
+      curve_q     <= '0;
     end else begin
       ctl_gap_q <= ctl_pop_q.pick;
       if (ctl_pop_q.count) begin
         gap_count_q <= (ctl_pop_q.page_first ? '0 : gap_count_q) + GapW'(beat_pop_q);
+        if (ctl_pop_q.page_first && ctl_pop_q.pick.gap_first) begin
+          slope_q <= slope_term;
+          curve_q <= curve_term;
+        end else begin
+          slope_q <= slope_q + slope_term;
+          curve_q <= curve_q + curve_term;
+        end
       end
     end
   end
@@ -393,11 +470,14 @@ module vy_track_sense
   assign run_wins = ctl_gap_q.gap_first || (gap_count_q < best_count_q) ||
       ((gap_count_q == best_count_q) && (run_rank <= best_rank_q));
 
+  assign gap_empty = (!ctl_gap_q.gap_first && gap_empty_q) || gap_count_q == '0;
+
   always_ff @(posedge clk_i) begin
     if (ctl_gap_q.gap_end) begin
       run_count_q <= gap_count_q;
       run_rank_q  <= run_rank;
       run_low_q   <= run_low;
+      gap_empty_q <= gap_empty;
     end
     if (ctl_gap_q.gap_end && run_wins) begin
       best_count_q <= gap_count_q;
@@ -413,15 +493,183 @@ module vy_track_sense
     end else begin
       valley_valid_q <= ctl_gap_q.read_end;
       if (ctl_gap_q.read_end) begin
-        valley_q.valley <= run_wins ? run_mid : best_mid_q;
-        valley_q.ptype  <= valley_ptype_q;
-        valley_q.block  <= valley_block_q;
+        valley_q.ptype <= valley_ptype_q;
+        valley_q.block <= valley_block_q;
       end
     end
   end
 
   assign valley_valid_o = valley_valid_q;
   assign valley_o = valley_q;
+
+  // Fit setup, in the cycle the last gap finishes
+  logic                  slope_neg;
+  logic [   FitSumW-2:0] slope_magnitude;
+  logic [   FitSumW-2:0] curve_magnitude;
+  logic                  curve_pos;
+  logic [     SpanW+1:0] span_x4;
+  logic [NumeratorW-1:0] numerator;
+  logic                  fit_down;
+  logic [  FitSteps-1:0] fit_step_q;
+  logic [NumeratorW-1:0] numerator_q;
+  logic [  DivisorW-1:0] divisor_q;
+  logic [ MultipleW-1:0] divisor_x3_q;
+  logic [ MultipleW-1:0] divisor_x5_q;
+  logic [ MultipleW-1:0] divisor_x7_q;
+  logic                  fit_skip_q;
+  logic                  fit_down_q;
+  logic [     SpanW-1:0] fit_limit_q;
+  ofs_t                  fit_end_q;
+  ofs_t                  fit_midpoint_q;
+
+  // A negative P is inverted to |P| - 1 and S is added back, so |P| costs no carry
+  // chain ahead of the multiply. Q only matters when it is positive, and then its low
+  // 17 bits are its value.
+  assign slope_neg = slope_q[FitSumW-1];
+  assign slope_magnitude = (FitSumW - 1)'(slope_q ^ {FitSumW{slope_neg}});
+  assign curve_magnitude = curve_q[FitSumW-2:0];
+  assign curve_pos = !curve_q[FitSumW-1] && curve_q != '0;
+  assign span_x4 = {valley_span_q, 2'b00};
+  assign numerator = NumeratorW'(span_x4) * NumeratorW'(slope_magnitude) +
+      (slope_neg ? NumeratorW'(span_x4) : '0) + NumeratorW'({curve_magnitude, 4'b0000}) -
+      NumeratorW'(curve_magnitude);
+
+  // P = 0 gives u = 0, which leaves the centre strobe in either direction
+  assign fit_down = !slope_neg;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fit_step_q <= '0;
+    end else begin
+      fit_step_q <= {fit_step_q[FitSteps-2:0], ctl_gap_q.read_end};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl_gap_q.read_end) begin
+      numerator_q <= numerator;
+      divisor_q <= DivisorW'(curve_magnitude) * DivisorW'(30);
+      divisor_x3_q <= MultipleW'(curve_magnitude) * MultipleW'(90);
+      divisor_x5_q <= MultipleW'(curve_magnitude) * MultipleW'(150);
+      divisor_x7_q <= MultipleW'(curve_magnitude) * MultipleW'(210);
+      fit_skip_q <= !valley_seven_q || gap_empty || !curve_pos;
+      fit_down_q <= fit_down;
+      fit_limit_q <= fit_down ? SpanW'(valley_centre_q - valley_low_q) :
+          SpanW'(valley_high_q - valley_centre_q);
+      fit_end_q <= fit_down ? valley_low_q : valley_high_q;
+      fit_midpoint_q <= run_wins ? run_mid : best_mid_q;
+    end
+  end
+
+  // Multiples k D of the divisor
+  logic [7:0][MultipleW-1:0] divisor_times;
+
+  assign divisor_times[0] = '0;
+  assign divisor_times[1] = MultipleW'(divisor_q);
+  assign divisor_times[2] = MultipleW'({divisor_q, 1'b0});
+  assign divisor_times[3] = divisor_x3_q;
+  assign divisor_times[4] = MultipleW'({divisor_q, 2'b00});
+  assign divisor_times[5] = divisor_x5_q;
+  assign divisor_times[6] = MultipleW'({divisor_x3_q, 1'b0});
+  assign divisor_times[7] = divisor_x7_q;
+
+  // Quotient bits 7 and 6, and N >= 256 D
+  logic [              4:1][Trial1W-1:0] trial1;
+  logic [              4:1]              above1;
+  logic [  Remainder1W-1:0]              remainder1;
+  logic [              1:0]              digit1;
+  logic [  Remainder1W-1:0]              remainder1_q;
+  logic [QuotientHighW-1:0]              quotient_high_q;
+  logic                                  fit_saturated_q;
+
+  always_comb begin
+    remainder1 = Remainder1W'(numerator_q);
+    digit1 = '0;
+    for (int unsigned k = 1; k <= 4; k++) begin
+      trial1[k] = Trial1W'(numerator_q) - Trial1W'({divisor_times[k], 6'b000000});
+      above1[k] = !trial1[k][Trial1W-1];
+    end
+    for (int unsigned k = 1; k <= 3; k++) begin
+      if (above1[k]) begin
+        remainder1 = Remainder1W'(trial1[k]);
+        digit1 = 2'(k);
+      end
+    end
+  end
+
+  // Quotient bits 5 to 3
+  logic [            7:1][Trial2W-1:0] trial2;
+  logic [            7:1]              above2;
+  logic [Remainder2W-1:0]              remainder2;
+  logic [     DigitW-1:0]              digit2;
+  logic [Remainder2W-1:0]              remainder2_q;
+
+  always_comb begin
+    remainder2 = Remainder2W'(remainder1_q);
+    digit2 = '0;
+    for (int unsigned k = 1; k <= 7; k++) begin
+      trial2[k] = Trial2W'(remainder1_q) - Trial2W'({divisor_times[k], 3'b000});
+      above2[k] = !trial2[k][Trial2W-1];
+      if (above2[k]) begin
+        remainder2 = Remainder2W'(trial2[k]);
+        digit2 = DigitW'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fit_step_q[0]) begin
+      remainder1_q <= remainder1;
+      quotient_high_q <= QuotientHighW'({digit1, 3'b000});
+      fit_saturated_q <= above1[4];
+    end
+    if (fit_step_q[1]) begin
+      remainder2_q         <= remainder2;
+      quotient_high_q[2:0] <= digit2;
+    end
+  end
+
+  // Quotient bits 2 to 0. The eight valleys that the last digit can give are formed
+  // beside its compares, so only a select follows them.
+  logic [7:1][Trial3W-1:0] trial3;
+  logic [7:1]              above3;
+  logic [7:0][  SpanW-1:0] shift;
+  logic [7:0]              clamp;
+  ofs_t [7:0]              candidate;
+  ofs_t                    fit_valley;
+  ofs_t                    valley_offset_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 8; k++) begin
+      shift[k] = {quotient_high_q, DigitW'(k)};
+      clamp[k] = fit_saturated_q || shift[k] >= fit_limit_q;
+      if (clamp[k]) begin
+        candidate[k] = fit_end_q;
+      end else if (fit_down_q) begin
+        candidate[k] = valley_centre_q - ofs_t'(shift[k]);
+      end else begin
+        candidate[k] = valley_centre_q + ofs_t'(shift[k]);
+      end
+    end
+    fit_valley = candidate[0];
+    for (int unsigned k = 1; k <= 7; k++) begin
+      trial3[k] = Trial3W'(remainder2_q) - Trial3W'(divisor_times[k]);
+      above3[k] = !trial3[k][Trial3W-1];
+      if (above3[k]) begin
+        fit_valley = candidate[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valley_offset_q <= '0;
+    end else if (fit_step_q[FitSteps-1]) begin
+      valley_offset_q <= fit_skip_q ? fit_midpoint_q : fit_valley;
+    end
+  end
+
+  assign valley_offset_o = valley_offset_q;
 
   // Checks
   logic [AxisW+SenseHdrW:0] port_payload;
@@ -434,6 +682,15 @@ module vy_track_sense
   assign read_busy = (read_state_q == ReadActive);
   assign rank_tie = !ctl_gap_q.gap_first && (gap_count_q == best_count_q) &&
       (run_rank == best_rank_q);
+
+  // Restoring division leaves each remainder below the divisor at the next step's scale
+  logic                   fit_checked;
+  logic [Remainder1W-1:0] remainder1_bound;
+  logic [Remainder2W-1:0] remainder2_bound;
+
+  assign fit_checked = !fit_skip_q && !fit_saturated_q;
+  assign remainder1_bound = {divisor_q, 6'b000000};
+  assign remainder2_bound = {divisor_q, 3'b000};
 
   // The valley check keeps its own history, because $past would reach back across a
   // short reset into the state before it
@@ -462,5 +719,9 @@ module vy_track_sense
   `VY_PROVE(a_run_ascends, !(ctl_gap_q.gap_end && run_extend) || run_low_q < ctl_gap_q.low)
   `VY_PROVE(a_mid_in_run, !ctl_gap_q.gap_end || (run_mid >= run_low && run_mid < ctl_gap_q.high))
   `VY_PROVE(a_rank_tie_extends, !(ctl_gap_q.gap_end && rank_tie) || run_extend)
+  `VY_ASSERT_INIT(a_fit_before_update, FitSteps + 1 == LatUpdate)
+  `VY_PROVE(a_fit_apart, !ctl_gap_q.read_end || fit_step_q == '0)
+  `VY_PROVE(a_fit_remainder1, !(fit_step_q[1] && fit_checked) || remainder1_q < remainder1_bound)
+  `VY_PROVE(a_fit_remainder2, !(fit_step_q[2] && fit_checked) || remainder2_q < remainder2_bound)
 
 endmodule

@@ -14,6 +14,7 @@ module vy_track_pipe_harness
 
     input logic    valley_valid_i,
     input valley_t valley_i,
+    input ofs_t    valley_offset_i,
 
     input logic               res_valid_i,
     input logic [ResultW-1:0] res_i,
@@ -53,6 +54,7 @@ module vy_track_pipe_harness
       .sweep_done_o      (sweep_done),
       .valley_valid_i    (valley_valid_i),
       .valley_i          (valley_i),
+      .valley_offset_i   (valley_offset_i),
       .res_valid_i       (res_valid_i),
       .res_ready_o       (res_ready),
       .res_i             (res_i),

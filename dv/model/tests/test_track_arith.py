@@ -3,9 +3,9 @@
 import pytest
 
 from vy_track_model.arith import (CAUSE_FAIL, CAUSE_LIMIT, CAUSE_NONE, CAUSE_TRACK, Field,
-                                  gap_counts, level_step, offset_move, pick_gap,
-                                  result_update, strobe_offsets, valley, valley_run,
-                                  valley_update)
+                                  effective_gain, fit_shift, fit_sums, gap_counts, level_step,
+                                  offset_move, pick_gap, result_update, run_midpoint,
+                                  strobe_offsets, valley, valley_run, valley_update)
 
 
 @pytest.mark.parametrize("offset, target, gain, move", [
@@ -31,8 +31,12 @@ def test_offset_clamp_and_limit_alarm():
     new, cause = valley_update(field, 127, 8, -64, 64)
     assert (new.offset, new.conf, cause) == (64, 1, CAUSE_LIMIT)
 
-    new, cause = valley_update(Field(offset=56), 72, 4, -64, 64)
+    new, cause = valley_update(Field(offset=56, conf=3), 72, 4, -64, 64)
     assert (new.offset, cause) == (64, CAUSE_NONE)
+
+    # The same move from a cold field doubles and passes the limit
+    new, cause = valley_update(Field(offset=56), 72, 4, -64, 64)
+    assert (new.offset, new.conf, cause) == (64, 1, CAUSE_LIMIT)
 
     new, cause = valley_update(Field(offset=-60, conf=3, level=77, armed=0, pending=1),
                                -128, 4, -64, 64)
@@ -116,34 +120,128 @@ def test_failed_result():
 STEP2 = (-24, -16, -8, 0, 8, 16, 24)
 
 
-@pytest.mark.parametrize("counts, run, measured", [
-    ((900, 410, 230, 230, 380, 700), (2, 3), 0),
-    ((900, 410, 230, 231, 380, 700), (2, 2), -4),
-    ((0, 0, 0, 0, 0, 0), (0, 5), 0),
+@pytest.mark.parametrize("conf, gain, used", [
+    (0, 4, 8), (1, 4, 8), (2, 4, 8), (3, 4, 4),
+    (0, 0, 0), (3, 0, 0),
+    (0, 1, 2), (2, 3, 6), (3, 3, 3),
+    (0, 5, 8), (1, 8, 8), (0, 12, 12), (2, 15, 15), (3, 15, 15),
 ])
-def test_valley_examples_of_the_specification(counts, run, measured):
+def test_effective_gain_of_each_confidence(conf, gain, used):
+    assert effective_gain(gain, conf) == used
+
+
+def test_cold_gain_over_the_first_reads():
+    # With GAIN 4 the first three valleys are taken in full, later ones by half
+    field = Field(offset=0)
+    offsets = []
+    for measured in (-10, -13, -20, -30, -30):
+        field, _ = valley_update(field, measured, 4, -64, 64)
+        offsets.append(field.offset)
+    assert offsets == [-10, -13, -20, -25, -28]
+    assert field.conf == 3
+
+    # An erased field starts cold again
+    field, _ = valley_update(Field(offset=-28), 0, 4, -64, 64)
+    assert field.offset == 0
+
+
+def test_fit_by_hand():
+    counts = (900, 410, 230, 230, 380, 700)
+    slope, curve = fit_sums(counts)
+    assert slope == -4500 - 1230 - 230 + 230 + 1140 + 3500 == -1090
+    assert curve == 4500 - 410 - 920 - 920 - 380 + 3500 == 5370
+    # 2 * 48 * 1090 / (15 * 5370) = 1.299
+    assert fit_shift(slope, curve, 48) == (209280 + 80550) // 161100 == 1
+    assert valley(counts, STEP2) == 1
+
+    counts = (620, 310, 180, 210, 400, 830)
+    assert fit_sums(counts) == (1350, 4980)
+    assert valley(counts, STEP2) == -2
+
+
+@pytest.mark.parametrize("counts, run, midpoint, measured", [
+    ((900, 410, 230, 230, 380, 700), (2, 3), 0, 1),
+    ((900, 410, 230, 231, 380, 700), (2, 2), -4, 1),
+    ((0, 0, 0, 0, 0, 0), (0, 5), 0, 0),
+])
+def test_valley_examples_of_the_specification(counts, run, midpoint, measured):
     assert pick_gap(counts) == 2
     assert valley_run(counts) == run
+    assert run_midpoint(counts, STEP2) == midpoint
     assert valley(counts, STEP2) == measured
 
 
-@pytest.mark.parametrize("counts, winner, run, measured", [
-    # Winner inside its run, at the low end, and at the high end
-    ((9, 3, 3, 3, 8, 9), 2, (1, 3), -4),
-    ((9, 9, 3, 3, 3, 8), 2, (2, 4), 4),
-    ((9, 9, 9, 3, 3, 3), 3, (3, 5), 12),
-    ((3, 3, 3, 8, 9, 9), 2, (0, 2), -12),
-    ((9, 9, 8, 4, 4, 4), 3, (3, 5), 12),
-    ((4, 4, 4, 9, 9, 9), 2, (0, 2), -12),
-    ((7, 7, 1, 7, 7, 7), 2, (2, 2), -4),
-    # Equal counts that are not adjacent to the winner stay out of the run
-    ((2, 5, 2, 9, 2, 9), 2, (2, 2), -4),
-    ((1, 1, 9, 9, 9, 9), 1, (0, 1), -16),
-    ((9, 9, 9, 9, 0, 0), 4, (4, 5), 16),
+@pytest.mark.parametrize("counts, slope, curve, measured", [
+    # Exactly half a unit from the centre strobe rounds away from it
+    ((35, 22, 14, 8, 9, 40), -20, 256, 1),
+    ((28, 25, 5, 4, 37, 30), 45, 192, -2),
+    ((39, 8, 21, 32, 26, 23), -15, 64, 2),
+    ((20, 12, 12, 15, 26, 22), 55, 64, -6),
+    ((20, 28, 14, 3, 20, 16), -55, 64, 6),
 ])
-def test_valley_run_with_the_winner_anywhere(counts, winner, run, measured):
+def test_fit_rounds_half_away_from_the_centre(counts, slope, curve, measured):
+    assert fit_sums(counts) == (slope, curve)
+    twice = 4 * 48 * abs(slope)
+    assert twice % (15 * curve) == 0 and (twice // (15 * curve)) % 2 == 1
+    assert valley(counts, STEP2) == measured
+
+
+@pytest.mark.parametrize("counts, strobes, measured", [
+    # Vertex far below the strobes: clamped to the lowest
+    ((100, 110, 120, 130, 140, 151), STEP2, -24),
+    ((3, 3, 3, 8, 9, 9), STEP2, -24),
+    # and far above them: clamped to the highest
+    ((151, 140, 130, 120, 110, 100), STEP2, 24),
+    ((9, 9, 8, 4, 4, 4), STEP2, 24),
+    # Uneven strobes clamp to their own ends
+    ((100, 110, 120, 130, 140, 151), (-31, -16, -8, 0, 8, 16, 24), -31),
+    ((151, 140, 130, 120, 110, 100), (-31, -16, -8, 2, 8, 16, 20), 20),
+])
+def test_fit_clamps_to_the_strobe_span(counts, strobes, measured):
+    assert fit_shift(*fit_sums(counts), strobes[6] - strobes[0]) > 24
+    assert valley(counts, strobes) == measured
+
+
+def test_fit_on_uneven_strobes():
+    # span 55: 4 * 55 * 1090 + 15 * 5370 = 320350, over 30 * 5370 = 161100
+    assert valley((900, 410, 230, 230, 380, 700), (-31, -16, -8, 0, 8, 16, 24)) == 1
+    assert valley((900, 410, 230, 230, 380, 700), (-31, -16, -8, 5, 8, 16, 24)) == 6
+
+
+@pytest.mark.parametrize("counts, measured", [
+    # A gap without a cell
+    ((50, 20, 0, 5, 30, 80), -4),
+    ((9, 9, 9, 9, 0, 0), 16),
+    ((0, 3, 7, 9, 9, 9), -20),
+    # No curvature, or a hump
+    ((100, 110, 120, 130, 140, 150), -20),
+    ((10, 50, 60, 60, 50, 10), -20),
+    ((1, 1, 9, 9, 9, 9), -16),
+])
+def test_fit_falls_back_to_the_run_midpoint(counts, measured):
+    slope, curve = fit_sums(counts)
+    assert min(counts) == 0 or curve <= 0
+    assert valley(counts, STEP2) == run_midpoint(counts, STEP2) == measured
+
+
+@pytest.mark.parametrize("counts, winner, run, midpoint, measured", [
+    # Winner inside its run, at the low end, and at the high end
+    ((9, 3, 3, 3, 8, 9), 2, (1, 3), -4, -2),
+    ((9, 9, 3, 3, 3, 8), 2, (2, 4), 4, 3),
+    ((9, 9, 9, 3, 3, 3), 3, (3, 5), 12, 12),
+    ((3, 3, 3, 8, 9, 9), 2, (0, 2), -12, -24),
+    ((9, 9, 8, 4, 4, 4), 3, (3, 5), 12, 24),
+    ((4, 4, 4, 9, 9, 9), 2, (0, 2), -12, -12),
+    ((7, 7, 1, 7, 7, 7), 2, (2, 2), -4, -2),
+    # Equal counts that are not adjacent to the winner stay out of the run
+    ((2, 5, 2, 9, 2, 9), 2, (2, 2), -4, -24),
+    ((1, 1, 9, 9, 9, 9), 1, (0, 1), -16, -16),
+    ((9, 9, 9, 9, 0, 0), 4, (4, 5), 16, 16),
+])
+def test_valley_run_with_the_winner_anywhere(counts, winner, run, midpoint, measured):
     assert pick_gap(counts) == winner
     assert valley_run(counts) == run
+    assert run_midpoint(counts, STEP2) == midpoint
     assert valley(counts, STEP2) == measured
 
 

@@ -57,7 +57,7 @@ def test_blocks_past_the_table_change_no_word(tmp_path):
 
 @pytest.mark.parametrize("block, step, word", [
     (4, 1, Field()),
-    (3, 1, Field(offset=3, conf=1)),
+    (3, 1, Field(offset=6, conf=1)),
     (3, 0, Field()),
 ])
 def test_valley_in_the_last_slot_of_a_sweep(tmp_path, block, step, word):

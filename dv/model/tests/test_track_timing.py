@@ -58,8 +58,8 @@ def test_valley_operation_moves_the_offset(tmp_path):
     bench.run(START + 7 * 72 + 20)
     last_beat = bench.cycles_of("sense")[-1]
     assert len(bench.cycles_of("sense")) == 7 * 72
-    # Valley (8 + 16) / 2 = 12, moved by 12 * 4 / 8 = 6
-    assert Field.unpack(bench.model.table_word(1) >> 56) == Field(offset=6, conf=1)
+    # Fitted valley 1 (slope -65, curvature 305), taken in full from a cold field
+    assert Field.unpack(bench.model.table_word(1) >> 56) == Field(offset=1, conf=1)
     assert bench.model.counters[r.CNT_READS] == 1
     checked(bench, tmp_path)
 
@@ -95,7 +95,7 @@ def test_firmware_operation_waits_for_a_valley_and_blocks_events(tmp_path):
     b_cycles = [t for t, kind, _ in bench.seen if kind == "b"]
     assert b_cycles[-1] == entry + 5
     _, _, (data, resp) = [item for item in bench.seen if item[1] == "r"][-1]
-    assert Field.unpack(data) == Field(offset=6, conf=1) and resp == r.OKAY
+    assert Field.unpack(data) == Field(offset=1, conf=1) and resp == r.OKAY
     checked(bench, tmp_path)
 
 
@@ -230,6 +230,6 @@ def test_read_goes_on_when_ready_returns(tmp_path, writes):
     assert bench.model.counters[r.CNT_DROPS] == 0
     assert bench.model.counters[r.CNT_READS] == 1
 
-    # Valley of gap 1 is (0 + 12) / 2 = 6, moved by half
-    assert Field.unpack(bench.model.table_word(1)) == Field(offset=3, conf=1)
+    # Valley of gap 1 is (0 + 12) / 2 = 6, taken in full from a cold field
+    assert Field.unpack(bench.model.table_word(1)) == Field(offset=6, conf=1)
     checked(bench, tmp_path)

@@ -8,6 +8,9 @@ BEATS_PER_PAGE = 72
 LEVEL_FAIL = 0xFFFF
 CONF_MAX = 3
 ALPHA_MAX = 4
+COLD_GAIN = 8
+FIT_SLOPE = (-5, -3, -1, 1, 3, 5)
+FIT_CURVE = (5, -1, -4, -4, -1, 5)
 
 CAUSE_NONE, CAUSE_LIMIT, CAUSE_TRACK, CAUSE_FAIL = range(4)
 
@@ -125,12 +128,44 @@ def valley_run(counts):
     return low, high
 
 
-def valley(counts, offsets):
+def run_midpoint(counts, offsets):
     low, high = valley_run(counts)
     return (offsets[low] + offsets[high + 1]) // 2
 
 
+def fit_sums(counts):
+    """Slope and curvature sums of the parabola fitted to the six gap counts."""
+    return (sum(w * c for w, c in zip(FIT_SLOPE, counts)),
+            sum(w * c for w, c in zip(FIT_CURVE, counts)))
+
+
+def fit_shift(slope, curve, span):
+    """Distance of the vertex from the centre strobe, rounded half away from zero."""
+    return (4 * span * abs(slope) + 15 * curve) // (30 * curve)
+
+
+def valley(counts, offsets):
+    if len(counts) != 6 or min(counts) == 0:
+        return run_midpoint(counts, offsets)
+    slope, curve = fit_sums(counts)
+    if curve <= 0:
+        return run_midpoint(counts, offsets)
+
+    centre = offsets[3]
+    shift = fit_shift(slope, curve, offsets[6] - offsets[0])
+    if slope > 0:
+        return centre - min(shift, centre - offsets[0])
+    return centre + min(shift, offsets[6] - centre)
+
+
 # Updates
+
+def effective_gain(gain, conf):
+    """Gain of a valley operation on a field of confidence count conf."""
+    if conf < CONF_MAX:
+        return max(gain, min(2 * gain, COLD_GAIN))
+    return gain
+
 
 def offset_move(offset, valley_offset, gain):
     q = (valley_offset - offset) * gain
@@ -139,6 +174,7 @@ def offset_move(offset, valley_offset, gain):
 
 def valley_update(field, valley_offset, gain, ofs_min, ofs_max):
     """New field and alarm cause of a valley operation."""
+    gain = effective_gain(gain, field.conf)
     raw = field.offset + offset_move(field.offset, valley_offset, gain)
     cause = CAUSE_LIMIT if raw > ofs_max or raw < ofs_min else CAUSE_NONE
     if raw > ofs_max:
