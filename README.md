@@ -326,15 +326,16 @@ specification, at both noise levels (see the known issues).
   conversion stall by one cycle changes no outcome in `flow_dunlin`, `flow_grosbeak` or
   `flow_jackdaw`, so only `race_timer_freeze` checks the freeze of a timer by another
   job's page loads and conversion at its exact expiry cycle.
-- The interface puts no bound on how soon a status beat is presented, so
-  `race_irq_packet` and `race_live_release` assume one within 40 cycles of an abort,
-  12 cycles between beats and 30 cycles after a payload. A slower RTL that still meets
-  the interface would fail their `CYCLE status` checks. Jobs that end close together
-  are aimed at only through an abort of every job, so all of them end in one cycle.
-- The interface gives the cycle in which a read request is first presented only as
-  at most 34 cycles after its queuing, so `race_cfg_ofs` writes the offsets once per
-  run at every cycle from 3 before to 34 after the queuing, which includes the
-  sampling cycle and the one before it.
+- Jobs that end in the same cycle are aimed at only through an abort of every job.
+  Elsewhere they meet only where the random traffic of the flow cases brings them
+  together, and the status-only rule is then checked on every beat.
+- The Interface document does not say whether a request whose queued cycle falls in
+  the end cycle of its job is queued. The job-flow model treats it as queued, and no
+  case shows the difference.
+- The exact cycles of status-only beats and read requests are checked on every beat
+  and request of the `flow_*` cases, which go through the job-flow checker. The
+  `jobs_*` and `race_*` cases leave no port trace for it, so `race_irq_packet`,
+  `race_live_release` and `race_cfg_ofs` check the rules at their aimed cycles only.
 - The channel page of a job aborted during its conversion is free again in the cycle
   after the mark, as the Interface document says, but no port shows that cycle, because the
   next read can only complete after the conversion has read the strobe-count memory.
