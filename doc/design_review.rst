@@ -211,3 +211,34 @@ T6   Every gap of a wide, empty valley ties, the   medium    The winning gap wid
      creeps down by 2 units a read. Found by the
      model's first quality run.
 ===  ============================================  ========  ============================================  ==============================
+
+Tracker estimator review
+------------------------
+
+The fitted valley and the cold-start gain were reviewed the same way before their RTL
+was written, with the requirements, the Tracker specification and the Tracker
+interface.
+
+===  ============================================  ========  ============================================  ==============================
+#    failing case                                  severity  fix                                           test or run
+===  ============================================  ========  ============================================  ==============================
+E1   A field at offset -112 reads its step-2       medium    The Tracker interface states where the        none, listed in the known
+     strobes saturated to -128, -128, -120 and so            saturation makes strobes equal and that       issues
+     on. Two strobes are equal, so every soft                firmware must keep the limits, the default
+     read of the field is dropped and its offset             and table writes inside that range. The
+     never moves again.                                      lookup itself is unchanged.
+E2   The shortest chain from the last beat to      medium    The operation still enters at b+5 with its    every tracker case, with the
+     the fitted valley takes six cycles, but the             block and page type, and the fitted valley    assertion a_fit_before_update
+     valley operation enters at b+5, four cycles             joins it in its update cycle b+8 on a port
+     later.                                                  of its own. The divide takes three quotient
+                                                             bits a cycle.
+E3   With ``GAIN`` 15 a steady valley 4 units      low       The specification states the swing of each    none, a statement of the
+     away is never reached: the offset swings                ``GAIN`` from 12 to 15.                       specification
+     between +4 and -4 around it.
+E4   The saturated quotient 256 does not fit the   low       u is 9 bits before the clamp, and the         the clamp tests of the fit in
+     8 bits given for u, so a read with counts               example gives the quotient as 256 before      the tracker model
+     100 to 151 would give v = 0 instead of -24.             the clamp.
+E5   "A ``GAIN`` of 0 holds the offset" is false   low       The specification says that the limits        none, a statement of the
+     for a field outside new limits, which the               still clamp at ``GAIN`` 0 and raise LIMIT.    specification
+     clamp still moves.
+===  ============================================  ========  ============================================  ==============================

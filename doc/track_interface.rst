@@ -237,7 +237,12 @@ A lookup accepted in cycle a returns, for its block and page type, the step's st
 offsets, the confidence count and the pending bit. Strobe k's offset is the stored
 offset plus ``OFS_STEP`` k of the step, saturated to -128 and 127, for k below the
 step's strobe count (1, 3 or 7), and 0 for the others. The step offsets and the
-page-type count are those of cycle a+2. A block of ``Blocks`` or more, a page type
+page-type count are those of cycle a+2. Near either end of the range the saturation
+makes two strobes of a soft read equal, and the sense input drops such a read as
+faulty, so the field's offset is never moved by it. With the reset steps this happens
+for a stored offset of -112 or less and 111 or more at step 2, and of -128 or 127 at
+step 1. Firmware must keep ``OFS_MIN``, ``OFS_MAX``, ``DEF_OFS`` and table writes far
+enough inside the range for the steps it programs. A block of ``Blocks`` or more, a page type
 past the configured count or a step of 3 gives a response with error set and every
 other field but the id 0.
 

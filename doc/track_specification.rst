@@ -43,7 +43,8 @@ parabola has no minimum.
 The strobes of a read ascend strictly within -128 to 127, so S is at most 255 and
 the clamp never lets u above 252. The division therefore needs 8 quotient bits. The
 numerator is compared with 256 times the divisor first, and when it is not below, u
-is taken as 256 and the clamp decides. The widths are:
+is taken as 256 and the clamp decides, so u needs 9 bits before the clamp. The widths
+are:
 
 ==============================  ==========================  ==========================
 quantity                        range                       width
@@ -54,6 +55,7 @@ Q                               -92,160 to 92,160           18 bits, signed
 S                               6 to 255                    8 bits, unsigned
 4 S |P| + 15 Q, for Q > 0       up to 85,985,280            27 bits, unsigned
 30 Q, for Q > 0                 30 to 2,764,800             22 bits, unsigned
+u before the clamp              0 to 256                    9 bits, unsigned
 u after the clamp               0 to 252                    8 bits, unsigned
 ==============================  ==========================  ==========================
 
@@ -64,7 +66,8 @@ P > 0 puts the valley below the centre at v = -2. Counts 900, 410, 230, 230, 380
 give P = -1,090, Q = 5,370 and u = floor(289,830 / 161,100) = 1, so v = 1. A distance
 of exactly one half rounds away from the centre: counts 35, 22, 14, 8, 9, 40 give P =
 -20 and Q = 256, so 2 * 48 * 20 / (15 * 256) = 0.5 and v = 1. Counts 100, 110, 120,
-130, 140, 151 give P = 355, Q = 5 and u = 454, which the clamp cuts to 24, so v = -24.
+130, 140, 151 give P = 355 and Q = 5. The exact quotient is 454, so u is taken as
+256, and the clamp cuts it to 24, so v = -24.
 
 Run midpoint
 ~~~~~~~~~~~~
@@ -115,8 +118,11 @@ The default word of a sweep or an erase has confidence 0, so a field starts cold
 and a table write sets whatever count firmware gives. The first three valley
 operations of a cold field use twice ``GAIN``, at most 8 and never less than
 ``GAIN``. With the reset ``GAIN`` of 4 they take the valley in full, and every later
-one moves half way. A ``GAIN`` of 0 holds the offset, and a ``GAIN`` of 8 or more is
-used as it is:
+one moves half way. A ``GAIN`` of 0 gives raw = x, so the offset stays where it is
+unless it lies outside the limits, which still clamp it and raise LIMIT. A ``GAIN``
+of 8 or more is used as it is. Above 8 the offset overshoots the valley, and from 12
+on a steady valley is never reached: the offset swings around it by 1 unit at 12 and
+13, 2 units at 14 and 4 units at 15.
 
 ================  ====  ====  ====  ====  ========  =========
 ``GAIN``          0     1     2     3     4 to 8    9 to 15
