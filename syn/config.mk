@@ -54,6 +54,21 @@ ifeq ($(DESIGN_NAME),vy_cnp_lane_pipe)
 export CORE_UTILIZATION = 35
 endif
 
+# Padding did not clear the M2 end-of-line keep-out of vy_sched. Its markers sat on
+# the inputs of AO221 and AO32 cells all over the core, not at the macros. Both cells
+# have five input pins on adjacent M1 tracks, and 15 % of the AO221 instances (5 % of
+# the AO32) had a marker after two router passes, against about 1 % of any other
+# cell. The x2 sizes have the same pins, so every size is left out of the units that
+# show that keep-out. The platform sets DONT_USE_CELLS with a plain assignment after
+# this file is read, so those units override it and repeat the platform's entries.
+VY_PIN_ACCESS_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* AO221x*_ASAP7* AO32x*_ASAP7*
+
+# The ECN routed with 3,570 M2 end-of-line keep-out violations in its first pass,
+# and its selector has about 950 AO32 cells
+ifeq ($(DESIGN_NAME),vy_ecn)
+override export DONT_USE_CELLS = $(VY_PIN_ACCESS_DONT_USE)
+endif
+
 # Units of vy_mem and vy_sched laid out on their own
 
 # A memory bank is almost all macro area, so its core leaves room for the channels
@@ -72,15 +87,7 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export GPL_ROUTABILITY_DRIVEN = 1
 
-# Padding did not clear that keep-out. Its markers sit on the inputs of AO221 and
-# AO32 cells all over the core, not at the macros. Both cells have five input pins
-# on adjacent M1 tracks, and 15 % of the AO221 instances (5 % of the AO32) had a
-# marker after two router passes, against about 1 % of any other cell. The x2
-# sizes have the same pins, so every size is left out. The platform sets this list
-# with a plain assignment after this file is read, so it is overridden here and
-# repeats the platform's entries.
-override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* \
-                                 AO221x*_ASAP7* AO32x*_ASAP7*
+override export DONT_USE_CELLS = $(VY_PIN_ACCESS_DONT_USE)
 endif
 
 # The read rotator (lane words of the posterior and channel list) has more ports
