@@ -538,6 +538,13 @@ checks:
   after reset, and a read of ``CTRL`` in that cycle returns the reset value;
 - at least 32 live jobs at once where the case asks for it (``expect_live``).
 
+Both timing rules were shown to catch a one-cycle move of the RTL, on copies with the
+RTL assertions compiled out so that only the port checks could see it. A status-only
+completion that joins the queue of ``vy_rrc_queue`` one cycle late fails
+``flow_finch``, ``flow_fulmar``, ``race_irq_packet`` and ``race_live_release``, and a
+request that waits one cycle at the head of the queue before it is loaded fails
+``flow_finch``, ``flow_fulmar`` and ``race_cfg_ofs``.
+
 The model applies the event cycles of the Interface document directly. An abort mark falls
 two cycles after the later handshake of the ``ABORT`` write (M below), and a timer
 expiry that meets another event is resolved as the table of simultaneous requests

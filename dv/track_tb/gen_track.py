@@ -1342,7 +1342,8 @@ def alias(block, count):
 
 
 def valley_pages(rng, gap, n=7):
-    """Strobe pages whose smallest count is on gap, so the valley is that gap's midpoint."""
+    """Strobe pages whose smallest count is on gap. A 3-strobe read takes that gap's
+    midpoint, and a 7-strobe read fits its parabola near the gap."""
     counts = [900 - 50 * k for k in range(n - 1)]
     counts[gap] = 5
     return pages_from_counts(rng, counts)
