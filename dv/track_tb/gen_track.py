@@ -407,7 +407,8 @@ def scenario_clamp(stim, case, rng):
                 if len(set(offsets)) != 3 or sorted(offsets) != offsets:
                     offsets = [v, v + 1, v + 2] if v <= 125 else [123, 124, 125]
                 ptype = ident % 3
-                seg.table_write(block, [field(x, conf=1)] * 4)
+                # Warm fields, so that the update uses GAIN itself
+                seg.table_write(block, [field(x, conf=3)] * 4)
                 seg.add("axil", "mark", f"set{ident}")
                 seg.add("sense", "wait", f"set{ident}", 8)
                 seg.read(block, ptype, 1, offsets, pages_from_counts(rng, [10, 500]))
