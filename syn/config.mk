@@ -88,6 +88,12 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export GPL_ROUTABILITY_DRIVEN = 1
 
 override export DONT_USE_CELLS = $(VY_PIN_ACCESS_DONT_USE)
+
+# Without AO221 and AO32 the unit routes clean, but a flop feeding a data pin of a
+# column-table macro missed hold by 2.1 ps at BC after routing, against the macro's
+# 50 ps hold time. The repairs before routing saw it as met on estimated wires, so
+# they are given a margin for the routed parasitics.
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # The read rotator (lane words of the posterior and channel list) has more ports

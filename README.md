@@ -196,7 +196,7 @@ controller, one lookup a cycle. Its top is `vy_track`, its file list
   | vy_track_sense|------------->|        vy_track_pipe         |---------->|vy_track_alarm|
   | prev-strobe   |              | slot arbiter, sweep, 4-stage |           | 16 entries   |
   | buffer, gaps, |              | read-modify-write, forwarding|<--pop-----+------+-------+
-  | valley pick   |              | main table 2,048 x 112 bits  |                  |
+  | valley fit    |              | main table 2,048 x 112 bits  |                  |
   +---------------+              +--------------+---------------+                  |
                                                 | copy writes                      |
   lk_req_* ---->+-----------------+             |               +------------------v--+
@@ -207,14 +207,16 @@ controller, one lookup a cycle. Its top is `vy_track`, its file list
 ```
 
 - Strobe pages on a 128-bit AXI4-Stream with a header per beat: the popcount of each
-  beat's XOR with the previous strobe gives the cells in every gap, and after a 3- or
-  7-strobe read the emptiest gap, widened to its run of equal gaps, is the valley.
+  beat's XOR with the previous strobe gives the cells in every gap. A 7-strobe read
+  places the valley at the vertex of a parabola fitted to its six gap counts, and a
+  3-strobe read, or one with an empty gap, at the middle of the emptiest run of gaps.
   Every fault of a read drops it, counts it and raises the error interrupt.
 - One operation a cycle on one word per block (valley, decode result, erase, firmware
   table access, alarm pop, sweep), in fixed slots, so every write-back cycle follows
   from the acceptance cycle and nothing waits inside the block.
-- Damped, rounded and clamped offset moves, a confidence count, an error level with 4
-  fraction bits and ERR_HIGH/ERR_LOW hysteresis, LIMIT, TRACK and FAIL alarms.
+- Damped, rounded and clamped offset moves with twice the gain for the first three
+  reads of a cold field, a confidence count, an error level with 4 fraction bits and
+  ERR_HIGH/ERR_LOW hysteresis, LIMIT, TRACK and FAIL alarms.
 - Lookups at one a cycle with a fixed latency of 4 cycles, a response FIFO with
   credits, and a rule in port cycles for which operations a lookup sees.
 - AXI4-Lite registers with an indirect table window for save and restore, counters and
@@ -231,25 +233,31 @@ decoder's. The tracker's cases are in `dv/tests/cases/track`.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| clock | one clock at 425 MHz on ASAP7 | one clock (`clk_i`), met after synthesis with +726.9 ps of setup slack (TNS 0) and +48.9 ps of hold slack at the slow corner, before placement | `make synth SYNTH_TOP=vy_track` |
-| cells without the macros | about 20,000 to 40,000 | 21,502 | `make synth SYNTH_TOP=vy_track` |
+| clock | one clock at 425 MHz on ASAP7 | one clock (`clk_i`), met after synthesis with +708.1 ps of setup slack (TNS 0) and +48.9 ps of hold slack at the slow corner, before placement | `make synth SYNTH_TOP=vy_track` |
+| cells without the macros | about 20,000 to 40,000 | 27,967 on 17,300 um2 with the macros, 8,846 of them in `vy_track_sense`, whose valley fit added about 6,200 | `make synth SYNTH_TOP=vy_track` |
 | tables | about 320 kbit in 1R1W macros | 50 `fakeregfile_128x64`: 32 for the main table (2,048 x 112 bits), 16 for the lookup copy (2,048 x 44) and 2 for the previous-strobe buffer (72 x 128) | `make synth SYNTH_TOP=vy_track` |
 | lookups | one a cycle, fixed latency of at most 8 | one a cycle with every other port loaded (`full_load_lookups`), latency 4 cycles with ready high, every response checked to the cycle | `make test` |
 | strobe pages | one beat a cycle | one beat a cycle, the input never stalls while enabled | `make test` |
-| self-checking cases against the tracker model, from random initial state with assertions on | all pass | 23 of 23 cases, 27 of 27 port-level cover points | `make test` |
-| tracker model's own tests | all pass | 103, in the model suite | `make test` |
+| self-checking cases against the tracker model, from random initial state with assertions on | all pass | @@TRACKCASES | `make test` |
+| closed tracking loop in RTL | every read on the offsets of its own lookup | `closed_loop_drift`: 1,152 soft and hard reads of four blocks over 36 retention steps of the drifting channel, each on the strobes of a lookup answered by the RTL and checked against the model, offsets moved from 0 to -20 to -28 | `make test` |
+| tracker model's own tests | all pass | @@TRACKMODEL, in the model suite | `make test` |
 | reset in mid-traffic, a short first reset, and an access on every port in the first cycle after reset and after the sweep | pass | pass (`reset_traffic`, `reset_short`, `sweep_valley`) | `make test` |
 | line and branch coverage of `rtl/track` | 90 % each | lines 95.4 %, branches 92.1 % | `make coverage` |
 | formal proofs | pass | no lost update through the forwarding of `vy_track_pipe` (4 blocks, k-induction at depth 10), lookup responses in order with none lost or duplicated under any back-pressure, alarm queue without loss or duplicate short of its overflow | `make formal` |
 | deliberate test mutants of the tracker killed | 30, half in control logic | 30 of 30 (15 control, 15 datapath) | `make mutants` |
-| distance of the tracked offset from the error-minimizing offset, from the fourth soft read on, SNR 13 dB and 22 dB | at most 4 units | 13 dB: 5 (lower), 7 (middle), 5 (upper); 22 dB: 0, 0, 5 | `make track-quality` |
-| excess bit errors of a read at the tracked offset | at most 10 %, none over a clean optimum | 13 dB: 60.0 %, 26.1 %, 18.9 %; 22 dB: 0 %, 0 %, and the upper page has errors in 8 reads where the optimum has none | `make track-quality` |
-| soft reads to meet both from a cold start | at most 3 | 13 dB: not met by the last step for any page type; 22 dB: 1, 1, not met | `make track-quality` |
-| bit errors at step 24, tracked / error-minimizing / an offset per reference, 13 dB | reported | 42.4 / 37.6 / 37.6 (lower), 183.2 / 170.8 / 81.9 (middle), 411.0 / 393.5 / 166.1 (upper) | `make track-quality` |
+| distance of the tracked offset from the error-minimizing offset, from the fourth soft read on, SNR 13 dB and 22 dB | at most 4 units | 13 dB: 4 (lower), 4 (middle), 3 (upper); 22 dB: 0, 0, 5 | `make track-quality` |
+| excess bit errors of a read at the tracked offset | at most 10 %, none over a clean optimum | 13 dB: 45.5 %, 18.5 %, 14.7 %; 22 dB: 0 %, 0 %, and the upper page has errors in 8 reads where the optimum has none | `make track-quality` |
+| soft reads to meet both from a cold start | at most 3 | 13 dB: never (lower), 12 (middle), 7 (upper); 22 dB: 1, 1, never | `make track-quality` |
+| bit errors at step 24, tracked / error-minimizing / an offset per reference, 13 dB | reported | 39.9 / 37.6 / 37.6 (lower), 174.9 / 170.8 / 81.9 (middle), 403.2 / 393.5 / 166.1 (upper) | `make track-quality` |
+| tracking-quality run | none | 9 of 18 targets missed, 62.8 s on 3 jobs | `make track-quality` |
+| netlist leaves reset from X with every control output known, through the reset sweep and the first access on every port | pass | pass, 2,089 cycles through the sweep and 137 cycles of accesses after it, 0 errors | `make gate-track-reset` |
+| a tracker case on the synthesized netlist | pass | `full_load_lookups` passes against the model, 6,300 cycles | `make gate-track-smoke` |
+| `vy_track` placed and routed whole, with the board-facing port constraints | routed, no DRC, no negative slack at WC and BC | @@TRACKPNR | `make pnr PNR_UNITS=vy_track` |
 
-The tracker meets its budgets of clock, cells, tables and lookup rate, and every case
-passes. Its tracking quality misses 12 of the 18 targets of the Tracker
-specification, at both noise levels (see the known issues).
+The tracker meets its budgets of clock, cells, tables and lookup rate, every case
+passes, and its netlist passes both gate-level checks. Its tracking quality misses 9
+of the 18 targets of the Tracker specification, after the run-midpoint estimator and
+the fitted valley that replaced it (see the known issues).
 
 ## Known issues
 
@@ -362,24 +370,48 @@ specification, at both noise levels (see the known issues).
   valid and ready inputs and on the data inputs of a lane is not tried, and no decode
   runs on the netlist, so the lanes' data reaching the top's control during a decode
   is checked only by `make test` on the RTL.
-- The tracker misses 12 of the 18 tracking-quality targets of the Tracker
-  specification (see its results table). At 13 dB the valley measured from one soft
-  read moves with the noise of the tens of cells in each gap, and with `GAIN` at 4 the
-  offset follows that noise, so the worst read of 168 per page type lands 5 to 7 units
-  from the error-minimizing offset and 19 to 60 % over its errors. The median excess
-  is 10.0, 5.4 and 4.1 % for the lower, middle and upper page. At 22 dB the four
-  references of the upper page drift by different amounts, and one offset per page
-  cannot keep them all clean. A lower gain or more strobes per valley are not tried.
-- The tracker has not been laid out.
-- Tracker cases run at 2,048, 64 and 5 blocks, and never at 1. No tracker input is
-  driven to X, because Verilator gives an explicit X one value for the whole run, so
-  the cases drive a fresh random value on every idle payload and unused bit instead,
-  and X spreading through the RTL is not checked. The cover point of that junk counts
-  only the strobe, result and register write data. `channel_drift_tlc` takes its
-  strobe offsets from the generator's own estimate rather than from the lookups, so it
-  checks the arithmetic on channel pages but not the tracking loop, which only
-  `make track-quality` runs, on the model. The tracker's cover points are counted at
-  the ports.
+- The tracker misses 9 of the 18 tracking-quality targets of the Tracker
+  specification (see its results table), after two estimators. It takes the valley
+  from a parabola fitted to the six gap counts of a soft read. At 13 dB this meets the
+  distance target (4, 4 and 3 units on the lower, middle and upper page), but a read
+  at the tracked offset is still 45.5, 18.5 and 14.7 % over the errors at the
+  error-minimizing offset, so the excess and soft-read targets are missed. At 22 dB
+  the upper page lands 5 units off and has errors in 8 reads where the best offset has
+  none. Seeds 2 and 3 of the channel miss 7 and 10 targets. Most of these misses are
+  beyond any estimator that sees only the strobe pages. With the seven strobes centred
+  on the error-minimizing offset itself and a parabola fitted to the true bit errors
+  at those offsets, which only the corrected page could give, the distance or excess
+  target is still missed in 114 of 504 reads (3 seeds, 8 pages, 21 reads) on the
+  13 dB lower page, 10 on the middle page and 48 on the 22 dB upper page, and reading
+  the 13 dB lower page at its noise-free optimum misses in 62 of 168 reads. Every read
+  sees the same cells, so smoothing over reads only adds lag, and `GAIN` 4, `GAIN` 8
+  and the doubled gain of a cold field give the same misses. The 13 dB upper page is
+  the one miss that a better estimator might close, since the same oracle misses
+  there in only 2 of 504 reads. These oracle runs were made with scratch scripts on
+  the model and are not part of the repository.
+- The cold-start gain rule costs nothing measured, but no run shows a case where it
+  helps.
+- Near either end of the offset range a lookup saturates two strobes of a soft read
+  to the same offset, and the sense input drops every such read, so a field stored at
+  -112 or below (or 111 or above) at step 2 is never moved again. The Tracker
+  interface leaves it to firmware to keep its limits and table writes inside that
+  range, and the lookup is unchanged.
+@@TRACKPNRISSUE- No tracker input is driven to X, because Verilator gives an explicit X one value for
+  the whole run, so the cases drive a fresh random value on every idle payload and
+  unused bit instead, and X spreading through the RTL is checked only on the netlist
+  by `make gate-track-reset`. The cover point of that junk counts only the strobe,
+  result and register write data. The tracker's cover points are counted at the
+  ports.
+- `closed_loop_drift` is only as right as the model: a misreading of the specification
+  shared by the model and the RTL would pass it. It uses step-2 and step-0 lookups
+  only, and its page type 3 reads a second upper page, because the channel is TLC.
+  The tracking targets are measured on the model alone.
+- `sweep_edges_b1` never writes `DEF_OFS` during the one-block reset sweep, because
+  the enable write holds the register port until one cycle after the only block is
+  swept.
+- The gate-level tracker case runs at the default `Blocks` of 2,048 only, because the
+  netlist is synthesized at that size, and the gate-level checks use zero-delay
+  models.
 - The tracker's proofs name internal registers of the units (`count_q`, `credits_q`,
   the stage registers of the pipe) to close their induction, so renaming one breaks its
   proof.
