@@ -162,7 +162,7 @@ S1   A unit laid out alone times its ports         medium    The ports of a unit
      macros see a tree 200 to 250 ps late. Every             for the tree, 155 ps, between its insertion   WC and BC), and the other
      port that reaches a flop or macro pin                   at WC and at BC. The whole blocks keep the    units of PNR_UNITS
      directly needs a chain of hold buffers                  real clock, and the flow's own hold repair
-     (18,316 in vy_mem_pipe) that the design                 runs unchanged. With the WC figure alone
+     (18,316 in vy_mem_pipe) that the design                 runs as it is. With the WC figure alone
      would never build, and at the flow's buffer             (225 ps) an output of vy_mem_bank launched
      limit hold still fails at CTS.                          on the faster BC tree missed hold by
                                                              14.3 ps.

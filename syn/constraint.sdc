@@ -18,8 +18,8 @@ set io_share [expr {$whole_block ? 0.3 : 0.2}]
 
 # A unit's ports are driven and captured by flops on the design's clock tree, so they
 # are timed against a virtual clock that arrives with that tree rather than with the
-# port. The CTS reports put the tree 205 to 250 ps after the port at WC, and the
-# routed timing of the same trees about 100 ps after it at BC. One source latency has
+# port. The CTS reports put the tree 204 to 359 ps after the port at WC, and the
+# routed timing of the same trees 100 to 160 ps after it at BC. One source latency has
 # to serve both corners, so it sits between them. An input at the 5 % minimum share
 # then still arrives after the WC tree, and an output launched on the BC tree still
 # meets its hold. The latency is a source latency, because the flow drops any other kind on
