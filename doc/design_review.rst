@@ -165,7 +165,9 @@ S1   A unit laid out alone times its ports         medium    The ports of a unit
      (18,316 in vy_mem_pipe) that the design                 runs as it is. With the WC figure alone
      would never build, and at the flow's buffer             (225 ps) an output of vy_mem_bank launched
      limit hold still fails at CTS.                          on the faster BC tree missed hold by
-                                                             14.3 ps.
+                                                             14.3 ps. The small units still miss hold
+                                                             at their outputs, which the known issues
+                                                             list.
 S2   vy_cnp_lane (46,636 cells) needs more than    medium    The lane's own logic is the module            make test-cnp, make
      14.9 GB in detailed routing, and four runs              vy_cnp_lane_pipe and its three ECNs are       gate-reset-cnp, make pnr
      of it never finished.                                   vy_ecn, so the lane is laid out as one ECN    PNR_UNITS="vy_ecn

@@ -94,10 +94,14 @@ synthesized as three parts in parallel, `vy_cnp_lane` and `vy_vnp_lane` once eac
 the top with the lanes as black boxes, and the linked netlist is timed at 425 MHz at
 the slow corner. `make pnr` runs the stock OpenROAD flow to a routed layout for each
 unit in `PNR_UNITS` from the one `syn/config.mk` and `syn/constraint.sdc`, and checks
-routing, router DRC and setup and hold slack at the WC and BC corners. It also
-prints each layout's cells, die area, flow run time and the peak memory of its
-largest step, and the worst path of any check that misses. A layout can take 12 GB,
-so run the units one at a time. `make gate`
+routing, router DRC and setup and hold slack at the WC and BC corners. The ports of a
+unit are timed against a virtual clock that arrives with the design's clock tree,
+and those of `vy_nbldpc` and `vy_track` against the clock port. It also prints each
+layout's cells, die area, the hold buffers the flow inserted, the clock tree latency
+from the CTS report, flow run time and the peak memory of its largest step, the
+worst path of any check that misses and the router's violations by type and layer.
+`python3 syn/check_pnr.py --drc REPORT UNIT` sums up a DRC report of a layout still
+routing. A layout can take 12 GB, so run the units one at a time. `make gate`
 runs the smoke case on the netlist that `make synth` leaves, then a step-2 read on the
 default profile and soft steps on the worn profile (`make gate-soft`), and checks in Icarus
 Verilog 13 that the top netlist and each lane netlist leave reset from X with their
@@ -111,7 +115,9 @@ tracking-quality study.
 ## Measured results
 
 The figures of `make lint`, `elab`, `test`, `coverage`, `formal` and `mutants` below
-come from one `.ci/run` on the RTL of this release.
+come from one `.ci/run` on the RTL of this release. After that run only the stimulus
+of the tracker case `offset_clamp`, the layout settings of `vy_sched` and the
+documents changed, and `offset_clamp` passed alone.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -125,57 +131,56 @@ come from one `.ci/run` on the RTL of this release.
 | jobs live at once | 32 | 32 (`flow_grosbeak`) | `make test` |
 | profiles loaded at run time | up to 4 | 4, in the job-flow cases | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2, 2,000 codewords per point | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
-| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 373 of 373: 232 model tests (125 of the decoder's model, 107 of the tracker's), 18 check-node tests, 93 top-level cases and 30 tracker cases, with no known failure | `make test` |
+| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 452 of 452: 307 model tests (166 of the decoder's model, 141 of the tracker's), 18 check-node tests, 93 top-level cases and 34 tracker cases, with no known failure | `make test` |
 | reset in mid-traffic, and an access on every port in the first cycle after it | pass | pass (`jobs_reset`, `flow_linnet`) | `make test` |
-| Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 16 in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
+| Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 19 in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
 | unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
-| line and branch coverage of the RTL | 90 % each, every exclusion with a reason | lines 98.5 % (98.7 % with the four listed waivers, each with its reason), branches 96.6 % (97.3 %), both blocks together; the decoder's units 94.9 to 100 % of lines, the tracker 95.4 % of lines and 92.1 % of branches | `make coverage` |
+| line and branch coverage of the RTL | 90 % each, every exclusion with a reason | lines 98.6 % (98.7 % with the listed waivers, each with its reason), branches 96.7 % (97.4 %), both blocks together; the decoder's units 94.9 to 100 % of lines, the tracker 95.8 % of lines and 92.8 % of branches | `make coverage` |
 | test-plan cover points hit | all | 34 of 34 of the decoder and 28 of 28 of the tracker | `make coverage` |
-| formal proofs, bounded ones with their depth | pass | 10 of 10 pass in the CI run: 7 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_rrc`) in 310 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
+| formal proofs, bounded ones with their depth | pass | 10 of 10 pass in the CI run: 7 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_rrc`) in 196 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
 | deliberate test mutants killed | 30 per block, half in control logic, at most 2 waived | 30 of 30 of the decoder (15 control, 15 datapath) and 30 of 30 of the tracker (15 control, 15 datapath), none waived | `make mutants` |
 | checker probes at the input port caught by the check they name | all | 7 of 7 | `make mutants` |
-| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 11.0 minutes (660 s) for the 60 drawn mutants and the 7 probes, with five builds at once and a peak of 2.9 GiB, within the `.ci/run` below | `make mutants` |
+| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 15.0 minutes (898 s) for the 60 drawn mutants and the 7 probes, with five builds at once and a peak of 2.9 GiB, within the `.ci/run` below | `make mutants` |
 | CPU time of the coverage build of `tb_top` | none | 676 s with clang at `-O1`, against 2,044 s with GCC at `-Os` (Verilator's default) and the same simulation speed, on 8 cores of the shared machine at a load of 15 to 40 | `make test` |
 | CPU time of one top-level mutant build | none | 34 s for m25 after the unchanged build filled the compiler cache (35 of its 39 compiler calls served from the cache), against 236 s for a whole build in eight groups with loops unrolled, on the shared machine | `make mutants` |
 | `make formal` on 8 cores | none | 9.4 minutes (563 s) wall and 1,212 s of CPU time (1,188 s user, 24 s system) for the 7 proofs, on the shared machine at a load of 20 to 40 | `make formal` |
-| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | wall time met, CPU time missed, on an earlier tree: 30.8 minutes (1,846 s) of wall time and 184.5 minutes of CPU time (175.6 user, 8.9 system) on 8 cores. On this tree, beside three layouts, `.ci/run` passed lint, elab, test (373 of 373 in 1,437 s), coverage and formal (10 of 10), and its mutant stage had killed every row it had finished (24 of the 67 rows and probes, none surviving) when we stopped it at the end of the working time, so no time is given for it. The tracker's 30 mutants (30 killed, 535 s) and m14 (killed) were run apart on this tree with `scripts/run_mutants.py` | `.ci/run` |
-| lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 11.8 minutes (710 s) in the `.ci/run` above, on coverage builds, above the target | `make lint elab test` |
-| size of the RTL | 7,000 to 9,500 lines, a guide only | 8,812 lines of SystemVerilog in `rtl/` outside `rtl/track` (`wc -l rtl/*/*.sv rtl/*/*.svh`), and 2,255 in the tracker's `rtl/track` | none |
-| cells of one ECN, with its selector | about 10,000 | 8,409 to 8,853 | `make synth` |
-| cells of the whole design | 0.7 to 1 million | 1,321,008 cells, 279,400 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The top took 34 minutes of the run beside other runs | `make synth` |
-| macros | about 280 register files and 32 RAMs | 305 `fakeregfile_128x64` and 32 `fakeram_256x64` | `make synth` |
+| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | 40.8 minutes (2,449 s) of wall time and 146.0 minutes of CPU time (137.5 user, 8.5 system) on 8 cores, beside two layouts and the gate-level runs, so the wall time is above the target there. No 2-core run has been tried | `.ci/run` |
+| lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 20.1 minutes (1,208 s) in the `.ci/run` above, on coverage builds beside two layouts | `make lint elab test` |
+| size of the RTL | 7,000 to 9,500 lines, a guide only | 9,133 lines of SystemVerilog in `rtl/` outside `rtl/track` (`wc -l rtl/*/*.sv rtl/*/*.svh`), and 2,544 in the tracker's `rtl/track` | none |
+| cells of one ECN, with its selector | about 10,000 | 14,127 to 14,613 in the lanes (8,409 to 8,853 without the selector), and 14,567 for `vy_ecn` synthesized alone as its layout unit | `make synth` |
+| cells of the whole design | 0.7 to 1 million | 1,322,902 cells, 279,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took about 26 minutes beside two layouts | `make synth` |
+| macros | about 280 register files and 32 RAMs | 305 `fakeregfile_128x64` (177 in the top, 4 in each lane) and 32 `fakeram_256x64` | `make synth` |
 | setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | +352.5 ps (TNS 0), hold +54.8 ps; worst path from the read-response port `rd_rsp_i` through `vy_rrc` to the long-page flag of `vy_ingest_strobe` | `make synth` |
 | synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass | `make gate-reset-top` |
 | the same with X on every data input while its valid is low | pass | pass | `make gate-reset-top` |
 | each lane netlist alone leaves reset from X with its macro enables, buffer addresses and valids known | pass | pass for `vy_cnp_lane` and `vy_vnp_lane` | `make gate-reset-cnp`, `make gate-reset-vnp` |
-| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (built in 670 s beside other runs, simulated in 135 s) | `make gate-smoke` |
-| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 333 s each. `make gate` took 24.4 minutes in all, at a peak of 3.4 GiB | `make gate-soft` |
+| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (built in 484 s beside two layouts, simulated in 86 s) | `make gate-smoke` |
+| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 171 s and 165 s. `make gate` took 15.4 minutes in all | `make gate-soft` |
 | `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized | `make gate-smoke` |
 | `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 18,482 cells and 4 macros on 7,116 um2, 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
 | `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 8,243 cells and 5 macros on 4,602 um2, 0 unrouted nets, 0 router DRC violations, setup +952.1 ps (WC) and +1,177.3 ps (BC), hold +21.1 ps (WC) and +5.1 ps (BC), 35 minutes, 3.1 GiB | `make pnr PNR_UNITS=vy_regs` |
 | `vy_sel6of16` (the lane selector of `vy_ingest`, `W` = 6) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 6,245 cells on 1,702 um2, 0 unrouted nets, 0 router DRC violations, setup +1,332.4 ps (WC) and +1,600.9 ps (BC), hold +39.8 ps (WC) and +51.1 ps (BC), 29 minutes, 7.1 GiB | `make pnr PNR_UNITS=vy_sel6of16` |
 | `vy_ingest_llr` (the LLR conversion of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 25,319 cells on 6,193 um2 at 53 % utilization, 0 unrouted nets, 0 router DRC violations, setup +1,235.1 ps (WC) and +1,610.0 ps (BC), hold +38.1 ps (WC) and +60.9 ps (BC), 2 hours 7 minutes beside other runs, 6.4 GiB | `make pnr PNR_UNITS=vy_ingest_llr` |
 | `vy_ingest_strobe` (strobe collection, strobe-count memory and conversion control of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 6,189 cells and 6 macros on 7,667 um2 at 32 % utilization, 0 unrouted nets, 0 router DRC violations, setup +616.2 ps (WC) and +1,063.2 ps (BC), hold +48.7 ps (WC) and +12.8 ps (BC), 12 minutes, 5.0 GiB. The first attempt at 50 % utilization stopped in macro placement, which found no tiling for the six macros | `make pnr PNR_UNITS=vy_ingest_strobe` |
-| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. The second run on the RTL with the distance-based request FIFO, at 40 % utilization with cell padding, placed 30,995 cells on a 100.3 um square die, routed globally at 17.9 % of the tracks without overflow, and had setup -14.1 ps at WC after global routing on the port-to-port path from `cfg_i` to `job_release_prof_o`. We stopped it 10 % into the first pass of detailed routing at 4.8 GB, when the machine ran short of memory. The release of a tag now tests the registered job state, which takes that path away; a third run on that RTL was stopped in global placement for the CI run. The two earlier misses are in the known issues | `make pnr PNR_UNITS=vy_rrc` |
-| `vy_cnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. A fourth run, with 8 threads to global routing and 5 in detailed routing and two small layouts beside it, placed 46,636 cells at 49 % utilization, closed setup after global routing with +988.9 ps, and reached global routing in 58 minutes. Detailed routing left 22,694 violations after its first pass and 5,305 after its second (2,664 of them end-of-line keep-out on M2), at a peak of 14.9 GB, and we stopped it at the start of the third pass after 1 hour 29 minutes of detailed routing, to free the machine for the CI run | `make pnr PNR_UNITS=vy_cnp_lane` |
-| `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. The second attempt repairs hold after clock tree synthesis from `syn/cts_hold.tcl` with room for 1,928 hold buffers (599 endpoints), and reached global routing with 5,521 cells and 11 macros on a 109.1 um square die at 37.4 % utilization, no overflow, setup +999.4 ps (WC) and +1,367.0 ps (BC) and hold +56.9 ps (WC) and +37.0 ps (BC). Detailed routing went from 743 violations to 111 and then 80 in its third pass before that run was stopped, and a rerun from global routing was still in detailed routing (223 violations in its second pass) at the end of the working time, at 4.1 GB. The first attempt missed hold at clock tree synthesis (-80.4 ps at the flow's buffer limit) | `make pnr PNR_UNITS=vy_mem_bank` |
-| `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed after two attempts. The second, at 40 % utilization with cell padding and routability-driven placement, placed 21,896 cells and 14 macros on a 129.4 um square die (41.4 %), routed globally without overflow (M2 at 24.2 %) with setup +567.9 ps (WC) and +1,142.5 ps (BC) and hold +56.7 ps (WC) and +22.1 ps (BC), and left 6,100 violations after the first pass of detailed routing (2,877 end-of-line keep-out on M2), against 6,975 in the first attempt at 51.6 %. It was stopped 40 % into the second pass at 4,545 violations and 7.9 GiB, when the machine ran short of memory | `make pnr PNR_UNITS=vy_sched` |
-| `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | not passed. The first attempt missed hold at clock tree synthesis: 1,862 endpoints, -150.9 ps after 6,315 hold buffers at the flow's limit. The second, with the hold repair of `syn/cts_hold.tcl`, inserted 18,316 hold buffers and placed 4,799 um2 at 33 % utilization, and was still in global routing at the end of the working time | `make pnr PNR_UNITS=vy_mem_pipe` |
-| `vy_rotate_write` (`vy_rotate` at `Width` 112, `Reverse` 1, the write rotator) on a 120 um square die | routed, no DRC, no negative slack at WC and BC | not passed. With the hold repair of `syn/cts_hold.tcl` (12,665 hold buffers at 1,796 endpoints) it placed 31,387 cells at 24 % utilization and routed globally at 14.8 % of the tracks without overflow, with setup +1,000.5 ps at WC and no hold violation, and was in detailed routing at the end of the working time | `make pnr PNR_UNITS=vy_rotate_write` |
-| `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run to the end: started after the units above and stopped after its floorplan for the CI run | `make pnr PNR_UNITS=vy_rotate` |
-| `vy_synd_out` placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | 1,583 cells on 1,024 um2 at 23 % utilization, 0 unrouted nets, 0 router DRC violations, setup +1,109.4 ps (WC) and +1,274.7 ps (BC), hold +27.5 ps (WC) and +48.3 ps (BC), 12 minutes, 1.3 GiB | `make pnr PNR_UNITS=vy_synd_out` |
+| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. The second run on the RTL with the distance-based request FIFO, at 40 % utilization with cell padding, placed 30,995 cells on a 100.3 um square die, routed globally at 17.9 % of the tracks without overflow, and had setup -14.1 ps at WC after global routing on the port-to-port path from `cfg_i` to `job_release_prof_o`. We stopped it 10 % into the first pass of detailed routing at 4.8 GB, when the machine ran short of memory. The release of a tag now tests the registered job state, which takes that path away; a third run on that RTL was stopped in global placement for the CI run. The two earlier misses are in the known issues. It has not been laid out under the port clock of `syn/constraint.sdc` (see below), because the two layout slots went to the units ahead of it | `make pnr PNR_UNITS=vy_rrc` |
+| `vy_ecn` (one ECN of the check-node lane, with its selector) placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run to the end. A first run without the cell restriction below placed 14,567 cells at 50 % utilization and had 7,725 router violations after the first pass of detailed routing (3,570 of them end-of-line keep-out on M2) and 1,721 after the second. We stopped it in the third pass to give its layout slot to `vy_track`, so it gives no figure. `syn/config.mk` now leaves AO221 and AO32 out of it, as for `vy_sched`, and that configuration has not been run | `make pnr PNR_UNITS=vy_ecn` |
+| `vy_cnp_lane_pipe` (the lane's own logic: entry multiply, delay lines, buffer controls and macros, exit divide) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in its first attempt: 4,542 cells and 4 macros on 5,095 um2 at 37 % utilization, 0 unrouted nets, 0 router DRC violations, 5 hold buffers, setup +950.5 ps (WC) and +1,208.6 ps (BC), hold +55.8 ps (WC) and -20.4 ps (BC), clock tree 147 to 197 ps at WC, 10 minutes, 3.2 GiB. The miss is at the outputs `c2v_o`, launched at BC on a tree of 76 ps, so they reach the port 134.6 ps after the clock edge against the port clock's 155 ps. The flow's hold repair found only 3 and 2 endpoints after CTS and after global routing, so it does not act on these BC misses. No second attempt was run | `make pnr PNR_UNITS=vy_cnp_lane_pipe` |
+| `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 3,610 cells and 11 macros on a 109.1 um square die at 36 % utilization, 0 unrouted nets, 0 router DRC violations, no hold buffer, setup +1,236.1 ps (WC) and +1,550.6 ps (BC), hold +91.8 ps (WC) and +52.1 ps (BC), clock tree 204 to 211 ps at WC, 19 minutes beside other runs, 4.5 GiB, with the port clock at 155 ps. A first run with it at 225 ps, the WC insertion alone, missed hold at BC by 14.3 ps on the output `ch_rdata_o`, launched on the faster BC tree | `make pnr PNR_UNITS=vy_mem_bank` |
+| `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 21,411 cells and 14 macros on a 129.4 um square die at 41 % utilization with cell padding, 0 unrouted nets, 0 router DRC violations, 114 hold buffers, setup +524.1 ps (WC) and +1,146.5 ps (BC), hold +66.4 ps (WC) and +12.5 ps (BC), clock tree 287 to 359 ps at WC, 36 minutes, 8.9 GiB, with AO221 and AO32 left out and a hold margin of 20 ps. A diagnostic run that stopped detailed routing after two passes kept the router's report: 5,803 violations after the first pass (2,865 end-of-line keep-out on M2) and 697 after the second, with the keep-out markers on AO221 (42 %), AO32 (15 %), AND3, AO21 and OA211 cells, 68 % of them in the band between the two macro rows and 6 at macro edges. The first attempt without those two cells routed clean (4,231 violations after the first pass, 414 after the second, 0 at the end) and missed hold at BC by 2.1 ps on a path from a flop of `u_commit` to a data pin of the column-table macro, which the second attempt repairs with the margin. The two earlier attempts, at 51.6 % and 41.4 % utilization with all cells, left about 2,900 end-of-line keep-out violations on M2 after the first pass and did not finish | `make pnr PNR_UNITS=vy_sched` |
+| `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | not run under the port clock: a run started after `vy_sched` was stopped at once to give the slot to the second attempt of `vy_sched`. Under the earlier constraints the first attempt missed hold at clock tree synthesis (-150.9 ps after 6,315 hold buffers at the flow's limit), and the second, with a hold repair of its own that inserted 18,316 hold buffers, did not finish | `make pnr PNR_UNITS=vy_mem_pipe` |
+| `vy_rotate_write` (`vy_rotate` at `Width` 112, `Reverse` 1, the write rotator) on a 120 um square die | routed, no DRC, no negative slack at WC and BC | not run under the port clock, for the same reason as `vy_mem_pipe`. Under the earlier constraints it needed 12,665 hold buffers and did not finish | `make pnr PNR_UNITS=vy_rotate_write` |
+| `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run to the end | `make pnr PNR_UNITS=vy_rotate` |
+| `vy_synd_out` placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | routed clean under the earlier SDC before its status-only buffer grew to two entries (1,583 cells on 1,024 um2, setup +1,109.4 ps and +1,274.7 ps, hold +27.5 ps and +48.3 ps at WC and BC). On the final RTL under the port clock the flow stopped at clock tree synthesis: the hold repair reached its buffer limit with 331 buffers and left -8.3 ps at WC on the outputs `m_axis_tdata_o`, because this small unit's own tree launches them well before the port clock's 155 ps | `make pnr PNR_UNITS=vy_synd_out` |
 | `vy_synd_dec` placed and routed alone at 35 % utilization | routed, no DRC, no negative slack at WC and BC | 9,976 cells and 8 macros on a 96.9 um square die at 38 % utilization, 0 unrouted nets, 0 router DRC violations, setup +1,050.4 ps (WC) and +1,248.2 ps (BC), hold +26.5 ps (WC) and +12.9 ps (BC), 1 hour beside other runs, 4.2 GiB | `make pnr PNR_UNITS=vy_synd_dec` |
 | `vy_synd_acc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 25,224 cells on 6,625 um2 at 57 % utilization, 0 unrouted nets, 0 router DRC violations, setup +1,230.2 ps (WC) and +1,551.5 ps (BC), hold +39.2 ps (WC) and +41.7 ps (BC), 1 hour 44 minutes beside other runs, 7.0 GiB | `make pnr PNR_UNITS=vy_synd_acc` |
-| `vy_synd_prod` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run (19,821 cells in `make synth SYNTH_TOP=vy_synd_prod`) | `make pnr PNR_UNITS=vy_synd_prod` |
-| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed: `vy_vnp_lane`, `vy_regs`, `vy_sel6of16`, `vy_ingest_llr`, `vy_ingest_strobe`, `vy_synd_out`, `vy_synd_dec` and `vy_synd_acc` pass, so every cell of `vy_ingest` is in a routed layout. `vy_sched` missed twice. `vy_mem_bank`, `vy_mem_pipe`, `vy_rotate_write` and `vy_cnp_lane` were still routing or were stopped in routing, `vy_rrc` and `vy_rotate` were stopped early, and `vy_synd_prod` has not been run | `make pnr` |
+| `vy_synd_prod` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run (19,821 cells in `make synth SYNTH_TOP=vy_synd_prod`), because the layout slots went to the units above | `make pnr PNR_UNITS=vy_synd_prod` |
+| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed. Routed clean with no negative slack under the port clock: `vy_mem_bank` and `vy_sched`. Routed clean under the earlier SDC and not run again: `vy_vnp_lane`, `vy_regs`, `vy_sel6of16`, `vy_ingest_llr`, `vy_ingest_strobe`, `vy_synd_dec` and `vy_synd_acc`. Missed hold under the port clock in one attempt each: `vy_cnp_lane_pipe` (-20.4 ps at BC) and `vy_synd_out` (-8.3 ps at WC at CTS). Not run to the end: `vy_ecn`, `vy_rrc`, `vy_mem_pipe`, `vy_rotate`, `vy_rotate_write` and `vy_synd_prod` | `make pnr` |
 
-The design is larger than planned. The whole design was synthesized on its current
+The design is larger than planned. The whole design was synthesized on its final
 RTL, and on that netlist the smoke case, a step-2 read on the default profile and soft
 steps on the worn profile pass bit-exact with zero latency deviation, and the reset
-checks pass. `make pnr` does not pass: eight units are routed clean, `vy_sched` missed
-twice, five were stopped in routing or earlier on the shared machine, and
-`vy_synd_prod` has not been run. The selector proof at 16 candidates does not finish.
-The known issues below give the reasons.
+checks pass. `make pnr` does not pass (see the last row and the known issues). The
+selector proof at 16 candidates does not finish.
 
 ## Read-reference tracker
 
@@ -238,11 +243,11 @@ decoder's. The tracker's cases are in `dv/tests/cases/track`.
 | tables | about 320 kbit in 1R1W macros | 50 `fakeregfile_128x64`: 32 for the main table (2,048 x 112 bits), 16 for the lookup copy (2,048 x 44) and 2 for the previous-strobe buffer (72 x 128) | `make synth SYNTH_TOP=vy_track` |
 | lookups | one a cycle, fixed latency of at most 8 | one a cycle with every other port loaded (`full_load_lookups`), latency 4 cycles with ready high, every response checked to the cycle | `make test` |
 | strobe pages | one beat a cycle | one beat a cycle, the input never stalls while enabled | `make test` |
-| self-checking cases against the tracker model, from random initial state with assertions on | all pass | @@TRACKCASES | `make test` |
+| self-checking cases against the tracker model, from random initial state with assertions on | all pass | 34 of 34 cases at 2,048, 64, 5 and 1 blocks, 28 of 28 port-level cover points | `make test` |
 | closed tracking loop in RTL | every read on the offsets of its own lookup | `closed_loop_drift`: 1,152 soft and hard reads of four blocks over 36 retention steps of the drifting channel, each on the strobes of a lookup answered by the RTL and checked against the model, offsets moved from 0 to -20 to -28 | `make test` |
-| tracker model's own tests | all pass | @@TRACKMODEL, in the model suite | `make test` |
+| tracker model's own tests | all pass | 141, in the model suite | `make test` |
 | reset in mid-traffic, a short first reset, and an access on every port in the first cycle after reset and after the sweep | pass | pass (`reset_traffic`, `reset_short`, `sweep_valley`) | `make test` |
-| line and branch coverage of `rtl/track` | 90 % each | lines 95.4 %, branches 92.1 % | `make coverage` |
+| line and branch coverage of `rtl/track` | 90 % each | lines 95.8 %, branches 92.8 % | `make coverage` |
 | formal proofs | pass | no lost update through the forwarding of `vy_track_pipe` (4 blocks, k-induction at depth 10), lookup responses in order with none lost or duplicated under any back-pressure, alarm queue without loss or duplicate short of its overflow | `make formal` |
 | deliberate test mutants of the tracker killed | 30, half in control logic | 30 of 30 (15 control, 15 datapath) | `make mutants` |
 | distance of the tracked offset from the error-minimizing offset, from the fourth soft read on, SNR 13 dB and 22 dB | at most 4 units | 13 dB: 4 (lower), 4 (middle), 3 (upper); 22 dB: 0, 0, 5 | `make track-quality` |
@@ -252,41 +257,51 @@ decoder's. The tracker's cases are in `dv/tests/cases/track`.
 | tracking-quality run | none | 9 of 18 targets missed, 62.8 s on 3 jobs | `make track-quality` |
 | netlist leaves reset from X with every control output known, through the reset sweep and the first access on every port | pass | pass, 2,089 cycles through the sweep and 137 cycles of accesses after it, 0 errors | `make gate-track-reset` |
 | a tracker case on the synthesized netlist | pass | `full_load_lookups` passes against the model, 6,300 cycles | `make gate-track-smoke` |
-| `vy_track` placed and routed whole, with the board-facing port constraints | routed, no DRC, no negative slack at WC and BC | @@TRACKPNR | `make pnr PNR_UNITS=vy_track` |
+| `vy_track` placed and routed whole, with the board-facing port constraints | routed, no DRC, no negative slack at WC and BC | not run to the end. The only run, at 30 % utilization, was stopped in the hold repair after global routing to give its slot to smaller units before the end of the working time, so it gives no figure. Its clock tree reached the main-table macros 597 ps after the port and the pipe's flops 351 ps after it (243 ps of skew), the repair after CTS inserted 6,922 hold buffers at 2,478 endpoints, and after global routing 1,227 endpoints still missed hold by up to 352.9 ps (TNS -186.3 ns), at the data pins of the table macros and the address pins of the lookup copy | `make pnr PNR_UNITS=vy_track` |
 
 The tracker meets its budgets of clock, cells, tables and lookup rate, every case
-passes, and its netlist passes both gate-level checks. Its tracking quality misses 9
+passes, and its netlist passes both gate-level checks. Its layout was not run to the
+end. Its tracking quality misses 9
 of the 18 targets of the Tracker specification, after the run-midpoint estimator and
 the fitted valley that replaced it (see the known issues).
 
 ## Known issues
 
-- The design is 1,321,008 cells in `make synth` against the planned 0.7 to 1 million.
-  The 16 `vy_cnp_lane` instances take 743,488 (26,000 in their three ECNs and 20,000
-  in the lane's delay lines and coefficient logic each), the 16 `vy_vnp_lane` 270,672
-  and `vy_ingest` 122,181, of which 95,104 are its sixteen lane selectors. Before the
-  storage of `vy_synd` and `vy_sched_tables` moved to RAM the design was 1,570,664
-  cells.
+- The design is 1,322,902 cells in `make synth` against the planned 0.7 to 1 million.
+  The 16 `vy_cnp_lane` instances take 745,040 (about 43,600 in their three ECNs with
+  their selectors and 2,981 in the lane's own logic and buffer wrappers each), the 16
+  `vy_vnp_lane` about 270,700 and `vy_ingest` about 122,000, of which 95,104 are its
+  sixteen lane selectors. Before the storage of `vy_synd` and `vy_sched_tables` moved
+  to RAM the design was 1,570,664 cells.
 - The write mask of `fakeregfile_128x64` is driven active high, as the simulation
   model reads it. Neither the LEF nor the Liberty file of the platform states its
   polarity.
 - Place and route misses for most of the design. The units past the 40,000 cells a
   layout takes in the memory of this machine are laid out by their submodules:
-  `vy_ingest` by its lane selector and its two submodules, `vy_mem` by one bank,
-  `vy_mem_pipe` and its two rotators, and `vy_synd` by its four submodules, so every
-  cell of the design belongs to some layout unit. Routed clean are `vy_vnp_lane`,
-  `vy_regs`, all of `vy_ingest`, and `vy_synd_out`, `vy_synd_dec` and `vy_synd_acc`.
-  `vy_synd_prod` and `vy_rotate` were not run to the end for lack of time.
-- Units laid out alone whose ports drive flops or macro pins directly meet hold only
-  with long chains of hold buffers. After clock tree synthesis their clock arrives
-  200 to 250 ps after the ideal clock, and the 5 % minimum input delay of
-  `syn/constraint.sdc` covers only 118 ps of it. Inside the design these pins are fed
-  by flops on the same tree, so the chains are an artefact of laying a unit out alone.
-  The constraint is kept, and the layouts of `vy_mem_bank`, `vy_mem_pipe` and both
-  rotators skip the flow's hold repair after clock tree synthesis and run it again from
-  `syn/cts_hold.tcl` with room for more buffers: 1,928 for one bank, 18,316 for
-  `vy_mem_pipe` and 12,665 for the write rotator. A minimum input delay that models the
-  driving flops would remove them.
+  `vy_cnp_lane` by `vy_ecn` and `vy_cnp_lane_pipe`, `vy_ingest` by its lane selector
+  and its two submodules, `vy_mem` by one bank, `vy_mem_pipe` and its two rotators, and
+  `vy_synd` by its four submodules, so every cell of the design belongs to some layout
+  unit. Under the port clock below `vy_mem_bank` and `vy_sched` route clean with
+  no negative slack, `vy_cnp_lane_pipe` and `vy_synd_out` miss hold at their outputs,
+  and `vy_ecn`, `vy_rrc`, `vy_mem_pipe`, both rotators and `vy_synd_prod` have not been
+  run to the end. `vy_vnp_lane`, `vy_regs`, all of `vy_ingest`, `vy_synd_dec` and
+  `vy_synd_acc` routed clean under the earlier SDC.
+- A unit laid out alone times its ports against the virtual clock `clk_ports` of
+  `syn/constraint.sdc`, whose source latency of 155 ps stands for the design's clock
+  tree, and the two whole blocks time theirs against the clock port. The CTS reports
+  put the tree of a unit 204 to 359 ps after the port at WC (`vy_mem_bank` 204 to 211,
+  `vy_sched` 287 to 359), and the routed timing about 100 to 160 ps after it at BC. One
+  latency cannot match both corners, so it sits between them. The WC figure alone
+  (225 ps) left an output of `vy_mem_bank` launched on the faster BC tree 14.3 ps short
+  of hold. Nor does one latency match every unit. The small units have short trees of
+  their own, so their outputs reach the port before the port clock's 155 ps:
+  `vy_cnp_lane_pipe` missed hold by 20.4 ps at BC, where the flow's hold repair did not
+  act, and `vy_synd_out` by 8.3 ps at WC with the repair at its buffer limit. A latency
+  taken from each unit's own tree, or a tree built to the design's latency, would fit
+  these units, and neither was tried. The layouts of `vy_vnp_lane`, `vy_regs`,
+  `vy_sel6of16`, `vy_ingest_llr`, `vy_ingest_strobe`, `vy_synd_dec` and `vy_synd_acc`
+  ran under the earlier SDC, which timed every port against the clock port, and were
+  not run again.
 - `vy_rrc` missed place and route twice before its FIFOs changed. At the flow's 50 %
   utilization the router still had 6,911 violations in its second pass when the
   out-of-memory killer stopped it at 11.3 GB. At 30 % utilization and a placement
@@ -300,21 +315,18 @@ the fitted valley that replaced it (see the known issues).
   combinational path from `cfg_i` to `job_release_prof_o`. The release of a tag now
   tests the registered job state, which removes that path, and no layout of that RTL
   has reached global routing.
-- `vy_cnp_lane` (46,636 cells) has not routed. It places at 49 % utilization and global
-  routing uses 23 % of the tracks without overflow. The out-of-memory killer stopped
-  two runs halfway through the first pass of detailed routing, and a third on 3
-  threads was stopped at 30 % of the first pass. A fourth run, with 5 threads in
-  detailed routing and 14.9 GB at its peak, went from 22,694 violations after the
-  first pass to 5,305 after the second, most of them end-of-line keep-out and spacing
-  on M2 as in `vy_rrc` and `vy_sched`, and was stopped at the start of the third for
-  the end of the working time. The falling count suggests the router may close with
-  more passes, and the lower utilization and cell padding that the layouts of `vy_rrc`
-  and `vy_sched` use were not tried on the lane.
-- `vy_sched` misses place and route after two attempts. Both left about 2,900
-  end-of-line keep-out violations on M2 after the first pass of detailed routing,
-  at 51.6 % and at 41.4 % utilization with cell padding, so the violations do not come
-  from crowded cells. Neither run kept the router's DRC report, so where they sit is
-  not known.
+- The check-node lane (46,565 cells) is laid out by its parts, `vy_ecn` and
+  `vy_cnp_lane_pipe`, because four runs of the whole lane never finished. Each part's
+  layout covers every instance of it, but no layout joins the three ECNs and the pipe
+  of one lane, so the wires between them are timed only in `make synth`.
+- `vy_sched` and `vy_ecn` leave AO221 and AO32 out of their netlists through
+  `DONT_USE_CELLS`, because those cells' five input pins on adjacent M1 tracks carried
+  most of the M2 end-of-line keep-out of `vy_sched` (42 % and 15 % of the markers after
+  two router passes, on 15 % and 5 % of their instances, against about 1 % of other
+  cells, 68 % of them in the band between the two macro rows and only 6 at macro
+  edges). The same list is not applied to the whole design in `make synth`, so the
+  synthesized netlist and these two layouts use slightly different cells. The list
+  repeats the platform's own entries and must follow them if the platform changes.
 - A unit placed alone keeps 20 % of the period on each side of its ports, not the 30 %
   of the whole design, because with 30 % the combinational port-to-port paths of
   `vy_rrc` (`cfg_i` to `event_o`) failed by 155.7 ps.
@@ -396,7 +408,11 @@ the fitted valley that replaced it (see the known issues).
   -112 or below (or 111 or above) at step 2 is never moved again. The Tracker
   interface leaves it to firmware to keep its limits and table writes inside that
   range, and the lookup is unchanged.
-@@TRACKPNRISSUE- No tracker input is driven to X, because Verilator gives an explicit X one value for
+- The tracker has not been laid out to the end. Its one run (see the results) shows
+  a clock tree that reaches the 50 macros about 240 ps later than the flops that
+  write them, which leaves over a thousand hold endpoints for the repair after global
+  routing. The clock tree settings for the macros were not tried.
+- No tracker input is driven to X, because Verilator gives an explicit X one value for
   the whole run, so the cases drive a fresh random value on every idle payload and
   unused bit instead, and X spreading through the RTL is checked only on the netlist
   by `make gate-track-reset`. The cover point of that junk counts only the strobe,
