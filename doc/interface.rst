@@ -154,17 +154,33 @@ from L + 1:
 With ``m_axis_tready_i`` held high and no decode packet pending, a status-only beat
 is therefore presented in E + 5, and the beats of jobs that end in the same cycle
 follow in consecutive cycles. A status-only beat that waits behind another
-status-only beat is presented in the cycle after that beat's handshake. One that
-waits behind a decode packet is presented two cycles after the handshake of the
-packet's status beat, because the cycle after that handshake is the first in which
-an end decision that waited for the output buffer can be taken, and such a decode
-packet goes first.
+status-only beat is presented in the cycle after that beat's handshake.
 
 A decode packet whose end decision falls in a cycle in which a status-only beat could
 otherwise be loaded goes first. A status-only beat loaded before Y goes ahead of the
 decode packet. It is presented in Y at the latest, and when it is accepted by Y + 1
 the first payload beat still leaves in Y + 2, so with ready held high a status-only
 packet never delays a decode packet.
+
+Status-only beats that waited behind a decode packet go out before the next one. A
+status-only beat is queued from E + 4 up to and including the cycle in which it is
+loaded. Let H be the cycle in which the status beat of a decode packet is accepted.
+From H + 1, as long as some status-only beat is queued in every cycle, no end
+decision that produces a packet is taken. Such an end decision waits for the output
+buffer (Decoder specification) and is taken in the first cycle after H in which no
+status-only beat is queued. The queued beats are loaded under the conditions above,
+the first in H + 1. For example, with one status-only beat waiting and a decision
+held since before H, the beat is loaded in H + 1, presented from H + 2, and the
+decision is taken in H + 2.
+
+A status-only beat therefore waits behind at most one decode packet, whatever the
+back-pressure: the packet pending when the beat is queued, or one whose end decision
+falls at its own Y in a cycle in which the beat could otherwise be loaded. With ready
+held high these rules change no end decision. A decode lasts at least 182 cycles
+(every column is in some row, so T_iter is at least 144, and T_tail is at least 38),
+and a decode packet at most 70, so the next end decision falls at least 112 cycles
+after H. By then the queued beats, at most one for each of the 32 tags and one
+for each page that creates a job in those cycles, have gone out one a cycle.
 
 The cycle E in which a job ends is tied to a port event as follows:
 
@@ -666,7 +682,10 @@ read timer expiry and the read's response                response first
 read timer expiry and the read's completion              completion first
 error response and the read's completion                 completion first, response
                                                          counted as late
-status-only and decode packet ready together             decode packet first
+status-only and decode packet ready together             decode packet first, except
+                                                         from H + 1 while status-only
+                                                         beats are queued (Status-only
+                                                         packets)
 two read requests queued in the same cycle               lower tag presented first
 two jobs with status-only packets ending in the same     lower tag first
 cycle
