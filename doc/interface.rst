@@ -83,7 +83,8 @@ They are stalls whether or not a beat waits, which matters for the read timers.
   conversion start C of the Decoder specification (Conversion timing). This covers the
   cycles in which the read waits for a free channel page. When the read is discarded
   before that (see Abort), the stall ends with the cycle of the discard.
-- The cycle in which a loading read is discarded.
+- The cycle in which a loading read is discarded, and the cycle before it when a
+  complete read is discarded first (see Abort).
 - The first cycle in which the first beat of a page of another read waits in the input
   register while a read is incomplete and the block is enabled. The incomplete read's
   job ends INPUT_ERROR in that cycle, and the block takes the beat in the next cycle.
@@ -120,7 +121,8 @@ bits     field           meaning
 4:0      tag             job tag
 10:8     outcome         0 SUCCESS, 1 FAIL, 2 ABORTED, 3 TIMEOUT, 4 READ_ERROR,
                          5 INPUT_ERROR, 6 BAD_PROFILE
-13:12    step            step of the last read of the job (0 for BAD_PROFILE)
+13:12    step            step of the job's last read, requested or received
+                         (0 for BAD_PROFILE)
 21:16    iterations      iterations of the final decode, 0 without payload
 43:32    corrected       symbols of the final decision that differ from the channel
                          hard decision, 0 without payload
@@ -372,7 +374,8 @@ input stalls (see Strobe pages) and in every cycle in which the input loads a pa
 another job. ``WAIT_LIMIT`` limits the same interval, and for step 0 the interval
 from job creation to the last page, and it is never frozen. Either expiry ends the
 job TIMEOUT. A response arriving in the cycle of the expiry wins, and so does a read
-that completes in that cycle. A value of 0 disables a timer.
+that completes in that cycle or an abort mark (see Simultaneous requests). A value
+of 0 disables a timer.
 
 A page is loaded when the block writes it into the strobe-count memory as a page of a
 read. It freezes the read timers of the other jobs from the cycle after the block
@@ -400,20 +403,28 @@ beat is taken later is dropped and counted in ``CNT_PAGE_DROP``.
 Reset
 -----
 
-While ``rst_ni`` is low, every ready and valid output is low. Reset clears all jobs,
-all outstanding requests, counters, interrupt state, the profile valid bits and the
-register file to the reset values below. The RAM contents, including the profile
-tables, are not cleared and nothing relies on them. Because the channel controller
-is not reset with the block, firmware writes a new ``CTRL.epoch`` after each reset and
-before it sets ``CTRL.enable``, and pages or responses of the old epoch are dropped.
-Every port accepts a transfer in the first cycle after reset ends, subject to the
-rules above (the input stream only once ``CTRL.enable`` is set).
+``rst_ni`` is asserted asynchronously and released in step with ``clk_i``, from the
+integrator's reset synchronizer. While ``rst_ni`` is low, every ready and valid output
+is low. Reset clears all jobs, all outstanding requests, counters, interrupt state,
+the profile valid bits and the register file to the reset values below. The RAM
+contents, including the profile tables, are not cleared and nothing relies on them.
+
+A reset ends a packet on ``m_axis`` without its TLAST and drops an AXI4-Lite access in
+progress without its response, so the output sink and the register interconnect are
+reset with the block. The channel controller is not reset with the block, and
+firmware therefore writes a new ``CTRL.epoch`` after each reset and before it sets
+``CTRL.enable``, and pages or responses of the old epoch are dropped. Every port
+accepts a transfer in the first cycle after reset ends, subject to the rules above
+(the input stream only once ``CTRL.enable`` is set).
 
 Registers
 ---------
 
-Every register is 32 bits at a word address. Reads of unmapped addresses return 0
-with DECERR, and writes to them are ignored with DECERR. Fields not listed read 0.
+Every register is 32 bits at a word address. The two lowest address bits are
+ignored. Reads of unmapped addresses return 0 with DECERR, and writes to them are
+ignored with DECERR. Writes to read-only registers and reads of write-only registers
+get OKAY. Such a write changes nothing, and such a read returns 0. Fields not listed
+read 0.
 
 ============  ==================  ====  =============================================
 address       name                type  fields
@@ -465,13 +476,15 @@ Profiles
 ~~~~~~~~
 
 Firmware writes ``PROF_ROWS``, the degrees and the entries of a profile, then writes
-``PROF_COMMIT``. Any accepted write to ``PROF_ROWS``, ``PROF_DEG`` or ``PROF_ENTRY`` of
-profile p clears its valid bit. A write or commit to a profile that a live job
-references, or that is committing, gets SLVERR and changes nothing. A commit while
-another profile is committing gets SLVERR. A job references its profile from its
-creation until its status beat is accepted. The check is made when the write executes
-(see Access order below), and a job created in that cycle already references its
-profile, so the creation is taken first and the write gets SLVERR.
+``PROF_COMMIT``. Any accepted write to ``PROF_ROWS``, ``PROF_DEG`` or ``PROF_ENTRY``
+of profile p clears its valid bit. A commit clears the valid bit when it executes. A
+write of ``PROF_COMMIT`` with bit 0 clear starts no commit. A write or commit to a
+profile that a live job references, or that is committing, gets SLVERR and changes
+nothing. A commit while another profile is committing gets SLVERR. A job references
+its profile from its creation until its status beat is accepted. The check is made
+when the write executes (see Access order below), and a job created in that cycle
+already references its profile, so the creation is taken first and the write gets
+SLVERR.
 
 The commit checks the profile and computes its stall pattern and T_iter. It takes at
 most 20,000 cycles. On success the profile becomes valid, ``PROF_TIMING`` is updated
@@ -488,6 +501,8 @@ code  meaning
 5     a column used by no row
 6     a zero coefficient
 ====  ===================================================
+
+When several checks fail, the lowest code is kept.
 
 Access order
 ~~~~~~~~~~~~
@@ -517,7 +532,8 @@ accepted                               the read returns
 =====================================  ==============================================
 read, then write in a later cycle      the old value
 write, then read in a later cycle      the written value, or the old value if the
-                                       write got SLVERR or DECERR
+                                       write got SLVERR or DECERR or the register
+                                       is read-only
 read and write in the same cycle       the old value
 =====================================  ==============================================
 
@@ -644,7 +660,8 @@ read timer expiry                        the first cycle in which the timer has 
                                          (``WAIT_LIMIT`` likewise, never frozen). When
                                          several jobs reach their limit together, they
                                          expire one per cycle, lowest tag first, and
-                                         none in a cycle with an error response
+                                         none in a cycle in which an error response
+                                         closes a request
 =======================================  =============================================
 
 For example, an ``ABORT`` whose later handshake falls at Y - 2 sets the mark at Y,
@@ -678,6 +695,10 @@ abort mark and the start of the job's decode in the      decode first, stopped a
 same cycle                                               first iteration end
 abort mark and the creation of a job on its tag in the   creation first, the job ends
 same cycle                                               ABORTED in the next cycle
+abort mark and a timer expiry of the job in the same     ABORTED
+cycle, or while the job waits for its discard
+step-0 page taken in the cycle of the status handshake   the tag is still live
+of its tag's job                                         (PROTO_ERR)
 read timer expiry and the read's response                response first
 read timer expiry and the read's completion              completion first
 error response and the read's completion                 completion first, response

@@ -177,11 +177,12 @@ Sweep
 ~~~~~
 
 A sweep writes the default word into every block, block 0 first, one block a slot.
-The sweep of a reset has entry cycles 0 to ``Blocks``-1. A sweep started by a write
-of ``CTRL.sweep`` in cycle x takes every slot from cycle x+1 on that no valley
-operation holds. While a sweep runs, and up to and including the write-back cycle of
-its last block, ``STATUS.busy`` is set, the four streaming inputs hold ready low and
-firmware operations wait. SWEEP_DONE is raised in the write-back cycle of the last
+The sweep of a reset has entry cycles -1 to ``Blocks``-2, where cycle -1 is the last
+cycle of reset, in which ``rst_ni`` rises. A sweep started by a write of ``CTRL.sweep``
+in cycle x takes every slot from cycle x+1 on that no valley operation holds. While a
+sweep runs, and up to and including the write-back cycle of its last block,
+``STATUS.busy`` is set, the four streaming inputs hold ready low and firmware
+operations wait. SWEEP_DONE is raised in the write-back cycle of the last
 block. A write of ``CTRL.sweep`` while a sweep runs is ignored.
 
 Strobe pages
@@ -323,8 +324,9 @@ with exactly one B and every accepted read with exactly one R. A write is accept
 the cycle of its last handshake on AW and W (they can come in either order), and a
 read in the cycle of its AR handshake. After its handshake, each of AWREADY, WREADY
 and ARREADY stays low up to and including the cycle in which the response of that
-access is accepted. Otherwise they are high, from cycle 0 on, and in reset all three
-are low. The two lowest address bits are ignored.
+access is accepted. Otherwise they are high from cycle -1 on, once ``rst_ni`` has
+risen, and while ``rst_ni`` is low all three are low. The two lowest address bits are
+ignored.
 
 A read executes in the cycle after its acceptance and returns the register's value
 in that cycle. RVALID is raised in the cycle after the read executes. A write
@@ -355,13 +357,17 @@ leave the bit set.
 Reset
 -----
 
-While ``rst_ni`` is low every valid and ready output is low. Reset clears every
-register, counter, the alarm queue, the response FIFO, the operations in flight, any
-read in progress, and the lookups in flight, whose responses are lost. The table's
-contents are not kept: the sweep of the reset writes the default word into every
-block from cycle 0, and raises SWEEP_DONE like any sweep. Each block's default word
-takes ``DEF_OFS`` in its update cycle, which is the reset value unless firmware writes
-``DEF_OFS`` during the sweep. The streaming inputs hold ready low
+``rst_ni`` is asserted asynchronously and released in step with ``clk_i``, from the
+integrator's reset synchronizer. While ``rst_ni`` is low every valid and ready output
+is low. Reset clears every register, counter, the alarm queue, the response FIFO, the
+operations in flight, any read in progress, and the lookups in flight, whose
+responses are lost. A reset drops an AXI4-Lite access in progress without its
+response, so the register interconnect is reset with the block.
+
+The table's contents are not kept: the sweep of the reset writes the default word
+into every block from cycle -1, and raises SWEEP_DONE like any sweep. Each block's
+default word takes ``DEF_OFS`` in its update cycle, which is the reset value unless
+firmware writes ``DEF_OFS`` during the sweep. The streaming inputs hold ready low
 until the sweep is done and the tracker is enabled, and the register port accepts
-accesses from cycle 0. So firmware writes ``DEF_OFS`` and then ``CTRL.sweep`` when it
+accesses from cycle -1. So firmware writes ``DEF_OFS`` and then ``CTRL.sweep`` when it
 needs other default offsets than 0, or restores saved words through the table window.

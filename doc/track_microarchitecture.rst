@@ -337,13 +337,15 @@ Sweep
 ~~~~~
 
 The sweep counter takes every slot that no valley operation holds, block 0 first. The
-reset leaves ``busy_o`` and the counter running, so the reset sweep enters blocks 0 to
-``Blocks``-1 in cycles 0 to ``Blocks``-1. A ``sweep_start_i`` in cycle x while idle
-sets ``busy_o`` from x+1 and starts the counter at block 0 in x+1. A valley operation
-that arrives mid-sweep takes its slot and the counter waits, so with a valley operation
-in x+3 the third block enters in x+4. ``sweep_done_o`` pulses in the write-back cycle
-of the last block and ``busy_o`` falls in the next cycle. While ``busy_o`` is high,
-firmware operations, events and results wait.
+reset leaves ``busy_o`` set and the counter running at block 0, so the arbiter already
+picks block 0 in cycle -1, the last cycle of reset, in which ``rst_ni`` rises. The
+reset sweep enters blocks 0 to ``Blocks``-1 in cycles -1 to ``Blocks``-2. A
+``sweep_start_i`` in cycle x while idle sets ``busy_o`` from x+1 and starts the counter
+at block 0 in x+1. A valley operation that arrives mid-sweep takes its slot and the
+counter waits, so with a valley operation in x+3 the third block enters in x+4.
+``sweep_done_o`` pulses in the write-back cycle of the last block and ``busy_o`` falls
+in the next cycle. While ``busy_o`` is high, firmware operations, events and results
+wait.
 
 Update datapath
 ~~~~~~~~~~~~~~~

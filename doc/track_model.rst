@@ -56,12 +56,12 @@ confidence count as it stands before the operation, so a cold field moves by twi
 ``GAIN`` (at most 8) on its first three valleys.
 
 The register slave holds one write and one read. AWREADY, WREADY and ARREADY are
-high whenever the slave holds no access on that channel, from cycle 0 on. The two
-lowest address bits are dropped before decoding, so 0x007 reads ``CTRL``. A register
-read returns the value of the cycle in which it executes, before any event of that
-cycle, so a read and a write of the same register in one cycle give the old value.
-A table read command loads ``TBL_W`` in its cycle e+4, and a read of the window sees
-the word when it executes in e+5 or later.
+high whenever the slave holds no access on that channel, from cycle -1 on, once
+``rst_ni`` has risen. The two lowest address bits are dropped before decoding, so
+0x007 reads ``CTRL``. A register read returns the value of the cycle in which it
+executes, before any event of that cycle, so a read and a write of the same register
+in one cycle give the old value. A table read command loads ``TBL_W`` in its cycle
+e+4, and a read of the window sees the word when it executes in e+5 or later.
 
 Replaying a trace
 -----------------

@@ -251,13 +251,13 @@ after it. It enters in s-2, s-1 and s (which pushes the sweep to s+1), in s+1 to
 while the swept word of its own block is on its way to write-back, and, in the sweeps
 that start before the last beat, after the read has stalled for the whole sweep.
 
-In ``sweep_edges_b64`` the ``DEF_OFS`` write executes in cycles 59 to 66, so it reaches
+In ``sweep_edges_b64`` the ``DEF_OFS`` write executes in cycles 58 to 65, so it reaches
 the sweep from block 57 on, then from 58 on, and so on up to none. In the first four
-resets the table read is accepted during the sweep and enters in cycle 68, the first
+resets the table read is accepted during the sweep and enters in cycle 67, the first
 cycle after it, where it holds off the event offered there. In ``sweep_edges_b5`` the
-write executes in cycles 4 to 7. In ``sweep_edges_b1`` it executes in cycle 4, one cycle
+write executes in cycles 3 to 6. In ``sweep_edges_b1`` it executes in cycle 3, one cycle
 after the update of the only block, because the enable write holds the register port
-until then, and every stream is taken in cycle 5, the first cycle after the sweep.
+until then, and every stream is taken in cycle 4, the first cycle after the sweep.
 
 Review rows
 ~~~~~~~~~~~
@@ -305,7 +305,8 @@ event_result_adjacent           an event and a result of one block in adjacent c
 event_next_to_valley            an event one cycle before or after a valley entry of
                                 its block
 result_next_to_valley           the same for a result of the same field
-register_access_cycle_0         an AW or AR handshake in cycle 0
+register_access_cycle_0         an AW or AR handshake in cycle -1, in which
+                                ``rst_ni`` rises
 sense_taken_as_ready_rises      a beat taken in the cycle its ready rises, and the
                                 same for results, events and lookups
 reset_in_page                   reset falls inside a strobe page
@@ -357,8 +358,8 @@ counters are read back. These checks run late in every cycle from the first cloc
   are known, and ``lk_rsp_o`` and ``s_axil_rdata_o`` are known while their valid is
   high;
 - every valid and ready output and ``irq_o`` are low in reset;
-- the four streaming readies and ``irq_o`` are low in cycles 0 to 2,051 and all high
-  in cycle 2,052, the first cycle after the sweep;
+- the four streaming readies and ``irq_o`` are low in cycles 0 to 2,050 and all high
+  in cycle 2,051, the first cycle after the sweep;
 - AWREADY, WREADY and ARREADY are high whenever an access starts;
 - every register read returns its value with OKAY (``ID`` 0x5654_0100, fields 0 and 3
   of the swept word 0x0400_0000, and ``CNT_READS``, ``CNT_RESULTS``, ``CNT_EVENTS``,
@@ -388,11 +389,11 @@ Faults found
 
 ``reset_short`` and ``reset_traffic`` first failed: when the first reset of a run
 lasted one to three cycles, the assertions ``a_beat_pop_max`` and
-``a_valley_per_read`` of ``vy_track_sense`` fired in cycle 0. The first checked a
-popcount register that has no reset and holds a value only for a counted beat, and
-the second used ``$past`` across the reset into the random state before it. Both
-checks now look only at reset state, and both cases pass. No case fails on the
-current RTL.
+``a_valley_per_read`` of ``vy_track_sense`` fired on the first rising edge with
+``rst_ni`` high. The first checked a popcount register that has no reset and holds a
+value only for a counted beat, and the second used ``$past`` across the reset into
+the random state before it. Both checks now look only at reset state, and both cases
+pass. No case fails on the current RTL.
 
 Not checked
 -----------
