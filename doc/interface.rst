@@ -158,31 +158,33 @@ is therefore presented in E + 5, and the beats of jobs that end in the same cycl
 follow in consecutive cycles. A status-only beat that waits behind another
 status-only beat is presented in the cycle after that beat's handshake.
 
-A decode packet whose end decision falls in a cycle in which a status-only beat could
-otherwise be loaded goes first. A status-only beat loaded before Y goes ahead of the
-decode packet. It is presented in Y at the latest, and when it is accepted by Y + 1
-the first payload beat still leaves in Y + 2, so with ready held high a status-only
-packet never delays a decode packet.
+Let H be the cycle in which the status beat of a decode packet is accepted. The
+output buffer is free from H + 1, so two decode packets are never pending in the same
+cycle. The status-only beats that are queued in H then go out ahead of the next decode
+packet. A status-only beat is queued from E + 4 up to and including the cycle in which
+it is loaded, and the queued beats are loaded in order under the conditions above,
+the first in H + 1. The run after H is the longest series of cycles from H + 1 on in
+each of which a status-only beat is queued and fewer than 32 were loaded in the
+earlier cycles of the series. No end decision that produces a decode packet is taken
+in the run. Such an end decision waits for the output buffer (Decoder specification)
+and is taken in the first cycle after the run. At most 31 beats are queued in H, one
+for each live job, so the run covers all of them. For
+example, with one status-only beat queued in H and no other queued until it is
+loaded, a decision held since before H is taken in H + 2, and with none queued in H
+in H + 1.
 
-Status-only beats that waited behind a decode packet go out before the next one. A
-status-only beat is queued from E + 4 up to and including the cycle in which it is
-loaded. Let H be the cycle in which the status beat of a decode packet is accepted.
-From H + 1, as long as some status-only beat is queued in every cycle, no end
-decision that produces a packet is taken. Such an end decision waits for the output
-buffer (Decoder specification) and is taken in the first cycle after H in which no
-status-only beat is queued. The queued beats are loaded under the conditions above,
-the first in H + 1. For example, with one status-only beat waiting and a decision
-held since before H, the beat is loaded in H + 1, presented from H + 2, and the
-decision is taken in H + 2.
+Outside such a run, a decode packet whose end decision falls in a cycle in which a
+status-only beat could otherwise be loaded goes first. A status-only beat loaded
+before Y goes ahead of the decode packet. It is presented in Y at the latest, and when
+it is accepted by Y + 1 the first payload beat still leaves in Y + 2.
 
-A status-only beat therefore waits behind at most one decode packet, whatever the
-back-pressure: the packet pending when the beat is queued, or one whose end decision
-falls at its own Y in a cycle in which the beat could otherwise be loaded. With ready
-held high these rules change no end decision. A decode lasts at least 182 cycles
-(every column is in some row, so T_iter is at least 144, and T_tail is at least 38),
-and a decode packet at most 70, so the next end decision falls at least 112 cycles
-after H. By then the queued beats, at most one for each of the 32 tags and one
-for each page that creates a job in those cycles, have gone out one a cycle.
+A status-only beat therefore waits behind at most one decode packet, and a decode
+packet's end decision waits for at most 32 status-only beats, whatever the
+back-pressure. With ready held high these rules change no end decision, so a
+status-only packet never delays a decode packet. The run then loads one beat a cycle
+and ends by H + 32, while a decode lasts at least 182 cycles (every column is in some
+row, so T_iter is at least 144, and T_tail is at least 38) and a decode packet at most
+70, so the next end decision falls in H + 113 or later.
 
 The cycle E in which a job ends is tied to a port event as follows:
 
@@ -211,8 +213,8 @@ and raises BVALID in 102, where both jobs end. The status beat of tag 3 is loade
 106 and presented in 107, and that of tag 9 is presented in 108. If a decode packet
 is pending from 104 instead and its status beat is accepted in 240, the beat of tag 3
 is loaded in 241 and presented in 242, and that of tag 9 is presented in 243. If
-another decode end decision waited for the output buffer and is taken in 241, both
-beats wait for that packet as well.
+another decode end decision waited for the output buffer, it is taken in 243, the
+cycle after the beat of tag 9 is loaded, and its first payload beat leaves in 245.
 
 Read requests and responses
 ---------------------------
@@ -704,9 +706,9 @@ read timer expiry and the read's completion              completion first
 error response and the read's completion                 completion first, response
                                                          counted as late
 status-only and decode packet ready together             decode packet first, except
-                                                         from H + 1 while status-only
-                                                         beats are queued (Status-only
-                                                         packets)
+                                                         in the run of status-only
+                                                         beats after a decode packet
+                                                         (Status-only packets)
 two read requests queued in the same cycle               lower tag presented first
 two jobs with status-only packets ending in the same     lower tag first
 cycle
