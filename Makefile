@@ -208,13 +208,14 @@ gate-track-smoke: gate-track-models
 	grep -q '^1 passed, 0 failed$$' $(GATE_TRACK_DIR)/smoke.log
 
 # Place and route, unit by unit from the same configuration and SDC. The variable-node
-# unit is laid out by its lane, the check-node unit by vy_ecn and vy_cnp_lane_pipe,
-# vy_ingest by its lane selector and its two submodules, vy_mem by its memory bank,
-# its two rotators and vy_mem_pipe, vy_synd by its four submodules, and vy_rrc,
-# vy_regs and vy_sched whole. A layout can take 12 GB, so run one at a time.
-PNR_UNITS ?= vy_vnp_lane vy_ecn vy_cnp_lane_pipe vy_sel6of16 vy_ingest_strobe vy_ingest_llr vy_rrc \
-             vy_regs vy_mem_bank vy_mem_pipe vy_rotate vy_rotate_write vy_sched vy_synd_prod \
-             vy_synd_acc vy_synd_dec vy_synd_out
+# unit is laid out by its lane and vy_vnp_seq, the check-node unit by vy_ecn,
+# vy_cnp_lane_pipe and vy_cnp_seq, vy_ingest by its lane selector and its two
+# submodules, vy_mem by its memory bank, its two rotators and vy_mem_pipe, vy_synd by
+# its four submodules, and vy_rrc, vy_regs and vy_sched whole. A layout can take
+# 12 GB, so run one at a time.
+PNR_UNITS ?= vy_vnp_lane vy_vnp_seq vy_ecn vy_cnp_lane_pipe vy_cnp_seq vy_sel6of16 vy_ingest_strobe \
+             vy_ingest_llr vy_rrc vy_regs vy_mem_bank vy_mem_pipe vy_rotate vy_rotate_write vy_sched \
+             vy_synd_prod vy_synd_acc vy_synd_dec vy_synd_out
 
 # A unit that lays out a module at parameters of its own is named here as unit:module.
 # The unit name is the flow's nickname, which names the result folders and selects

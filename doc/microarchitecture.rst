@@ -104,6 +104,14 @@ rotated posterior and channel words are ready. It also drives the enables of bot
 rotators and the shift of the read rotator. The write rotator takes its shift and
 data straight from the ``upd_*`` ports.
 
+``vy_vnp`` contains its sixteen ``vy_vnp_lane`` instances and ``vy_vnp_seq``, and no
+logic of its own. The lanes do all of the arithmetic and hold the V2C vectors.
+``vy_vnp_seq`` carries the edge and valid of each read seven cycles to ``v2c_*`` and
+those of each retire five cycles to ``upd_*``, and drops both in a squash. Every
+input the lanes share (squash, both offsets, the read and retire valids and slots,
+and the selects of the channel and C2V lists) leaves the sequencer on one output
+per lane, so the fan-out to the lanes is buffered inside its own layout.
+
 Squash
 ------
 
@@ -141,11 +149,12 @@ lane-local buffers of 72 words. Stall rule 3 guarantees that a layer's backward 
 merge work starts only after the layer before has finished its own, and that issue of
 layer L+2 starts after the last merge of layer L.
 
-The sequencer forms the buffer write and read controls (enables and addresses) one
-cycle before they are used, and every lane registers its own copy, so that the
-buffer macros of a lane are driven from local flops. We predict the read of a token
-start from the slot before it, which works because a layer is issued in consecutive
-cycles. A squash in the cycle of a read cannot stop it, but nothing uses the data.
+The sequencer ``vy_cnp_seq`` forms the buffer write and read controls (enables and
+addresses) one cycle before they are used, and every lane registers its own copy, so
+that the buffer macros of a lane are driven from local flops. We predict the read of
+a token start from the slot before it, which works because a layer is issued in
+consecutive cycles. A squash in the cycle of a read cannot stop it, but nothing uses
+the data.
 
 The ECN merges by symbol. For output symbol s, each row i of the 6 x 6 sum grid
 holds at most one sum with symbol s, at column j where ``B.sym[j] = A.sym[i] xor s``,
@@ -158,6 +167,13 @@ rest of the lane: the entry multiply, the V2C and last delay lines, the buffer
 registers and macros, the stream muxes, the exit divide and the output delay line.
 Only the ECN operands and results pass between them, so the lane is laid out as these
 two units, and one ``vy_ecn`` layout serves all 48 ECNs of the check node.
+
+``vy_cnp`` itself is ``vy_cnp_seq`` and the sixteen lanes, with no logic of its own.
+The sequencer holds the entry slot, the forward, token, output and retire-tag
+pipelines, the buffer addresses of the next cycle and the coefficient table with its
+inverse. It drives each lane input on one output per lane from the same flop or
+gate, so the fan-out to the lanes is buffered inside the sequencer's layout and
+no flop is duplicated.
 
 Syndrome and output
 -------------------

@@ -27,8 +27,10 @@ mem/vy_mem_bank.sv
 mem/vy_rotate.sv
 vnp/vy_expand.sv
 vnp/vy_vnp.sv
+vnp/vy_vnp_seq.sv
 vnp/vy_vnp_lane.sv
 cnp/vy_cnp.sv
+cnp/vy_cnp_seq.sv
 cnp/vy_cnp_lane.sv
 cnp/vy_cnp_lane_pipe.sv
 cnp/vy_ecn.sv

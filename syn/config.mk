@@ -54,6 +54,16 @@ ifeq ($(DESIGN_NAME),vy_cnp_lane_pipe)
 export CORE_UTILIZATION = 35
 endif
 
+# The sequencer of vy_cnp drives a copy of every lane input per lane, so it has 934
+# ports for about 260 um2 of cells. At 0.13 um per pin they take 121 um of edge, and
+# a core at 50 % utilization would have a die of about 100 um around, so the die is
+# sized for the pins.
+ifeq ($(DESIGN_NAME),vy_cnp_seq)
+export CORE_UTILIZATION =
+export DIE_AREA  = 0 0 32 32
+export CORE_AREA = 2 2 30 30
+endif
+
 # Padding did not clear the M2 end-of-line keep-out of vy_sched. Its markers sat on
 # the inputs of AO221 and AO32 cells all over the core, not at the macros. Both cells
 # have five input pins on adjacent M1 tracks, and 15 % of the AO221 instances (5 % of

@@ -1,12 +1,13 @@
 // Variable-node processor: sixteen lanes in lockstep. The read side turns the
 // lane-order posterior, channel and C2V words into V2C lists for the check node
 // seven cycles later. The retire side combines each edge's held V2C vector with
-// its new C2V list into the posterior and hard decision five cycles later.
+// its new C2V list into the posterior and hard decision five cycles later. The
+// edges and valids of both sides run in vy_vnp_seq.
 module vy_vnp
   import vy_pkg::*;
 (
   input logic clk_i,
-  // verilator lint_off SYNCASYNCNET // rst_ni also disables the assertions, that use is not a flop
+  // verilator lint_off SYNCASYNCNET // the submodules clear flops and disable assertions with rst_ni
   input logic rst_ni,
   // verilator lint_on SYNCASYNCNET
   input llr_t gamma_ch_i,
@@ -33,125 +34,64 @@ module vy_vnp
   output gf_t      [Lanes-1:0] upd_dec_o
 );
 
-  `include "vy_assert.svh"
+  // Sequencer
+  logic [Lanes-1:0]            squash;
+  llr_t [Lanes-1:0]            gamma_ch;
+  llr_t [Lanes-1:0]            gamma_c2v;
+  logic [Lanes-1:0]            rd_valid;
+  logic [Lanes-1:0]            rd_use_ch;
+  logic [Lanes-1:0]            rd_no_c2v;
+  logic [Lanes-1:0][SlotW-1:0] rd_slot;
+  logic [Lanes-1:0]            ret_valid;
+  logic [Lanes-1:0][SlotW-1:0] ret_slot;
 
-  // Edge and valid of the read side
-  logic  [LatV2c-1:0] v2c_valid_q;
-  edge_t [LatV2c-1:0] v2c_edge_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      v2c_valid_q <= '0;
-    end else if (squash_i) begin
-      v2c_valid_q <= '0;
-    end else begin
-      v2c_valid_q <= {v2c_valid_q[LatV2c-2:0], rd_valid_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_valid_i) begin
-      v2c_edge_q[0] <= rd_edge_i;
-    end
-    for (int unsigned i = 1; i < LatV2c; i++) begin
-      if (v2c_valid_q[i-1]) begin
-        v2c_edge_q[i] <= v2c_edge_q[i-1];
-      end
-    end
-  end
-
-  // Work in flight is dropped in the squash cycle as well
-  assign v2c_valid_o = v2c_valid_q[LatV2c-1] && !squash_i;
-  assign v2c_edge_o  = v2c_edge_q[LatV2c-1];
-
-  // Edge and valid of the retire side
-  logic  [LatUpd-1:0] upd_valid_q;
-  edge_t [LatUpd-1:0] upd_edge_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      upd_valid_q <= '0;
-    end else if (squash_i) begin
-      upd_valid_q <= '0;
-    end else begin
-      upd_valid_q <= {upd_valid_q[LatUpd-2:0], ret_valid_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ret_valid_i) begin
-      upd_edge_q[0] <= ret_i;
-    end
-    for (int unsigned i = 1; i < LatUpd; i++) begin
-      if (upd_valid_q[i-1]) begin
-        upd_edge_q[i] <= upd_edge_q[i-1];
-      end
-    end
-  end
-
-  assign upd_valid_o = upd_valid_q[LatUpd-1] && !squash_i;
-  assign upd_edge_o  = upd_edge_q[LatUpd-1];
+  vy_vnp_seq u_seq (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .gamma_ch_i (gamma_ch_i),
+    .gamma_c2v_i(gamma_c2v_i),
+    .squash_i   (squash_i),
+    .rd_valid_i (rd_valid_i),
+    .rd_edge_i  (rd_edge_i),
+    .v2c_valid_o(v2c_valid_o),
+    .v2c_edge_o (v2c_edge_o),
+    .ret_valid_i(ret_valid_i),
+    .ret_i      (ret_i),
+    .upd_valid_o(upd_valid_o),
+    .upd_edge_o (upd_edge_o),
+    .squash_o   (squash),
+    .gamma_ch_o (gamma_ch),
+    .gamma_c2v_o(gamma_c2v),
+    .rd_valid_o (rd_valid),
+    .rd_use_ch_o(rd_use_ch),
+    .rd_no_c2v_o(rd_no_c2v),
+    .rd_slot_o  (rd_slot),
+    .ret_valid_o(ret_valid),
+    .ret_slot_o (ret_slot)
+  );
 
   // Lanes
-  logic use_ch;
-
-  assign use_ch = rd_edge_i.iter_first && rd_edge_i.first_touch;
-
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     vy_vnp_lane u_lane (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .squash_i   (squash_i),
-      .gamma_ch_i (gamma_ch_i),
-      .gamma_c2v_i(gamma_c2v_i),
-      .rd_valid_i (rd_valid_i),
-      .rd_use_ch_i(use_ch),
-      .rd_no_c2v_i(rd_edge_i.iter_first),
-      .rd_slot_i  (rd_edge_i.slot),
+      .squash_i   (squash[lane]),
+      .gamma_ch_i (gamma_ch[lane]),
+      .gamma_c2v_i(gamma_c2v[lane]),
+      .rd_valid_i (rd_valid[lane]),
+      .rd_use_ch_i(rd_use_ch[lane]),
+      .rd_no_c2v_i(rd_no_c2v[lane]),
+      .rd_slot_i  (rd_slot[lane]),
       .rd_post_i  (rd_post_i[lane]),
       .rd_ch_i    (rd_ch_i[lane]),
       .rd_c2v_i   (rd_c2v_i[lane]),
       .v2c_o      (v2c_o[lane]),
-      .ret_valid_i(ret_valid_i),
-      .ret_slot_i (ret_i.slot),
+      .ret_valid_i(ret_valid[lane]),
+      .ret_slot_i (ret_slot[lane]),
       .c2v_new_i  (c2v_new_i[lane]),
       .upd_post_o (upd_post_o[lane]),
       .upd_dec_o  (upd_dec_o[lane])
     );
   end
-
-  `VY_ASSERT(a_squash_idle, squash_i |-> !rd_valid_i && !ret_valid_i)
-
-  // The offsets change only at a decode start, which comes after the squash of the
-  // decode before, so every read and retire of one decode must see the same pair
-`ifndef SYNTHESIS
-  logic gamma_use;
-  logic gamma_used_q;
-  llr_t gamma_ch_seen_q;
-  llr_t gamma_c2v_seen_q;
-
-  assign gamma_use = rd_valid_i || ret_valid_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gamma_used_q <= 1'b0;
-    end else if (squash_i) begin
-      gamma_used_q <= 1'b0;
-    end else if (gamma_use) begin
-      gamma_used_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (gamma_use) begin
-      gamma_ch_seen_q  <= gamma_ch_i;
-      gamma_c2v_seen_q <= gamma_c2v_i;
-    end
-  end
-
-  `VY_ASSERT(
-      a_gamma_steady,
-      gamma_use && gamma_used_q |-> gamma_ch_i == gamma_ch_seen_q && gamma_c2v_i == gamma_c2v_seen_q)
-`endif
 
 endmodule

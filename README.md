@@ -278,10 +278,11 @@ the fitted valley that replaced it (see the known issues).
   polarity.
 - Place and route misses for most of the design. The units past the 40,000 cells a
   layout takes in the memory of this machine are laid out by their submodules:
-  `vy_cnp_lane` by `vy_ecn` and `vy_cnp_lane_pipe`, `vy_ingest` by its lane selector
-  and its two submodules, `vy_mem` by one bank, `vy_mem_pipe` and its two rotators, and
-  `vy_synd` by its four submodules, so every cell of the design belongs to some layout
-  unit. Under the port clock below `vy_mem_bank` and `vy_sched` route clean with
+  `vy_cnp` by `vy_ecn`, `vy_cnp_lane_pipe` and its sequencer `vy_cnp_seq`, `vy_vnp` by
+  its lane and its sequencer `vy_vnp_seq`, `vy_ingest` by its lane selector and its two
+  submodules, `vy_mem` by one bank, `vy_mem_pipe` and its two rotators, and `vy_synd`
+  by its four submodules, so every cell of the design belongs to some layout unit.
+  Under the port clock below `vy_mem_bank` and `vy_sched` route clean with
   no negative slack, `vy_cnp_lane_pipe` and `vy_synd_out` miss hold at their outputs,
   and `vy_ecn`, `vy_rrc`, `vy_mem_pipe`, both rotators and `vy_synd_prod` have not been
   run to the end. `vy_vnp_lane`, `vy_regs`, all of `vy_ingest`, `vy_synd_dec` and
