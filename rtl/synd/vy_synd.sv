@@ -6,7 +6,7 @@ module vy_synd
   import vy_pkg::*;
 (
   input logic clk_i,
-  // verilator lint_off SYNCASYNCNET // rst_ni also disables the assertions, that use is not a flop
+  // verilator lint_off SYNCASYNCNET // the submodules clear flops and disable assertions with rst_ni
   input logic rst_ni,
   // verilator lint_on SYNCASYNCNET
   input logic squash_i,
@@ -48,13 +48,10 @@ module vy_synd
   localparam int unsigned MinRows = 2;
   localparam int unsigned PayloadCols = NumCols - MinRows;
 
-  logic              end_emit;
   logic              buf_re;
   logic [  ColW-1:0] buf_col;
   gf_t  [     Z-1:0] buf_word;
   logic [CountW-1:0] corrected;
-
-  assign end_emit = dec_end_valid_i && dec_end_i.emit;
 
   // Syndrome
   logic                          s2_valid;
@@ -105,7 +102,8 @@ module vy_synd
     .upd_valid_i(upd_valid_i),
     .upd_edge_i (upd_edge_i),
     .upd_dec_i  (upd_dec_i),
-    .end_emit_i (end_emit),
+    .end_valid_i(dec_end_valid_i),
+    .end_emit_i (dec_end_i.emit),
     .end_dpar_i (dec_end_i.dpar),
     .buf_re_i   (buf_re),
     .buf_col_i  (buf_col),

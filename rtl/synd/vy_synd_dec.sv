@@ -22,6 +22,7 @@ module vy_synd_dec
   input edge_t             upd_edge_i,
   input gf_t   [Lanes-1:0] upd_dec_i,
 
+  input  logic              end_valid_i,
   input  logic              end_emit_i,
   input  logic              end_dpar_i,
   input  logic              buf_re_i,
@@ -39,6 +40,10 @@ module vy_synd_dec
   localparam int unsigned BufAw = $clog2(BufWords);
   localparam int unsigned LaneCntW = $clog2(Lanes + 1);
   localparam int unsigned LastGrp = Groups - 1;
+
+  logic end_take;
+
+  assign end_take = end_valid_i && end_emit_i;
 
   typedef gf_t [Z-1:0] column_t;
 
@@ -228,7 +233,7 @@ module vy_synd_dec
         par_buf_q[p] <= BufW'(p);
       end
       out_buf_q <= BufW'(NumPar);
-    end else if (end_emit_i) begin
+    end else if (end_take) begin
       par_buf_q[end_dpar_i] <= out_buf_q;
       out_buf_q             <= par_buf_q[end_dpar_i];
     end
@@ -260,7 +265,7 @@ module vy_synd_dec
   logic [ BufW-1:0] read_buf;
   logic [BufAw-1:0] buf_raddr;
 
-  assign read_buf  = end_emit_i ? par_buf_q[end_dpar_i] : out_buf_q;
+  assign read_buf  = end_take ? par_buf_q[end_dpar_i] : out_buf_q;
   assign buf_raddr = buf_addr(read_buf, buf_col_i);
 
   vy_ram_1r1w #(
@@ -391,7 +396,7 @@ module vy_synd_dec
   `VY_PROVE(
       a_bufs_distinct,
       par_buf_q[0] != par_buf_q[1] && par_buf_q[0] != out_buf_q && par_buf_q[1] != out_buf_q && 32'(out_buf_q) < NumBufs && 32'(par_buf_q[0]) < NumBufs && 32'(par_buf_q[1]) < NumBufs)
-  `VY_ASSERT(a_swap_quiet, end_emit_i |-> !dec_we)
+  `VY_ASSERT(a_swap_quiet, end_take |-> !dec_we)
   `VY_ASSERT(a_buf_read_after_write, dec_we && buf_re_i |-> dec_waddr != buf_raddr)
   `VY_ASSERT(a_buf_read_range, buf_re_i |-> 32'(buf_col_i) < PayloadCols)
   `VY_ASSERT(a_ch_read_after_write, ch_we && s1_valid_q |-> c2_col_q != s1_col_q)
