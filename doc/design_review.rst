@@ -146,6 +146,20 @@ reviewed with the same method. Rows 17 to 20 changed the block.
      cells filled the placement bins with the                cells for both FIFOs.                         at 4 tags
      most pins, where the router failed on M2 pin
      access.
+27   A status-only beat of a BAD_PROFILE job       high      Status-only beats queued after a decode       status_only_backpressure;
+     waits behind thirteen decode packets when               packet go out before the next one: no         formal proof
+     ``m_axis_tready_i`` is high with probability            emitting end decision is taken in their run   ``synd/synd_out``; assertions
+     0.04, because an end decision held for the              from the cycle after the packet's status      a_status_only_first and
+     output buffer is taken before it every time.            handshake, which ends after 32 loads at       a_held_end_taken of vy_nbldpc
+                                                             most. ``vy_synd_out`` keeps ``obuf_free``
+                                                             low in that run.
+28   In the first form of the fix of row 27 the    high      The run covers only as many loads as there    model tests of the run; proof
+     run lasted while any status-only beat was               can be beats queued at the handshake: it      a_run_loads of
+     queued. One-beat step-0 pages arriving one a            stops after 32 loads, so a decode packet      ``synd/synd_out``;
+     cycle end INPUT_ERROR at once and keep a                waits for at most 32 status-only beats and    status_only_backpressure
+     beat queued in every cycle, so a decode's               with ready held high the run ends by H + 32,
+     end decision waited without bound, even with            well before the next end decision (H + 113).
+     ready held high.
 ===  ============================================  ========  ============================================  ==============================
 
 Sign-off changes

@@ -231,6 +231,27 @@ takes effect at Y + 1, and the first beat is in the output register at Y + 2. Th
 next column is read in the cycle that loads the second beat of the current one, so
 a beat can be loaded in every cycle while the port is ready.
 
+Status-only beats wait in a two-entry register of ``vy_synd_out``, whose second entry
+keeps ``so_ready`` a flop while a beat can still be loaded in every cycle. The head
+beat is loaded when the output register is free, no decode packet is pending and no
+emitting end decision is taken in the same cycle. ``vy_rrc`` hands a beat over in
+E + 3 at the earliest, and later only while the register holds an older beat, so the
+register holds a beat in exactly the cycles in which the Interface document calls one
+queued, from E + 4 up to its load.
+
+``obuf_free`` is the flop that gates every emitting end decision in ``vy_sched_ctrl``.
+It is low while a decode packet is pending, up to and including the cycle H of its
+status handshake, and in the run of status-only beats after H. ``window_q`` is set in
+H + 1 and after every cycle of the run, and ``run_loads_q`` counts the beats loaded
+in it. A cycle with ``window_q`` set is in the run while the register holds a beat
+and fewer than 32 were loaded, which covers the at most 31 beats queued in H. An end
+decision that meets a low ``obuf_free`` is held (``hold_q``) and taken in the first
+cycle in which ``obuf_free`` is high, while its squash is never delayed. For example,
+with one beat held in H and none arriving until it is loaded, a decision held since
+before H waits while the beat is loaded in H + 1 and is taken in H + 2. With the port
+ready, the run ends by H + 32, long before the next decode can end, so it delays no
+end decision.
+
 A read of the address written in the same cycle would return the old word, and
 neither RAM allows that. The channel column is written with group 3 of the
 first-touch read and read at the column's last touch, at least 18 cycles later. The

@@ -1,7 +1,8 @@
 // Decode control. It holds the two-entry ready queue, starts a decode as soon as
 // the core is free, takes the end decision one cycle after the syndrome result and
-// releases channel pages. An end decision that emits a packet waits for a free
-// output buffer, but the squash is never delayed.
+// releases channel pages. An end decision that emits a packet waits for obuf_free_i,
+// a free output buffer with no status-only beat still going out ahead of the next
+// packet, but the squash is never delayed.
 module vy_sched_ctrl
   import vy_pkg::*;
 (

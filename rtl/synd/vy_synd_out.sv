@@ -3,6 +3,9 @@
 // half a column of the output decision buffer, so the buffer is read once for every
 // two beats, a cycle ahead of the first. Status-only packets wait in a two-entry
 // register and go out only between decode packets, back to back while the port is ready.
+// Those that waited behind a decode packet go out before the next one: from the cycle
+// after its status handshake, obuf_free_o stays low while a status-only beat is queued,
+// for at most 32 status-only loads.
 module vy_synd_out
   import vy_pkg::*;
 #(
@@ -86,6 +89,7 @@ module vy_synd_out
   logic                     so_load;
   logic                     accept;
   logic                     status_accept;
+  logic                     dec_done;
   status_t                  out_status;
 
   // Status-only holding register, head and second entry. The second entry keeps
@@ -110,12 +114,12 @@ module vy_synd_out
   assign out_ready     = !tvalid_q || m_axis_tready_i;
   assign accept        = tvalid_q && m_axis_tready_i;
   assign status_accept = accept && tlast_q;
+  assign dec_done      = busy_q && status_loaded_q && status_accept;
 
   // A decode packet is pending from its end decision until its status beat is
   // accepted, and status-only packets are held back over that time so they never
-  // delay it. We load the next status-only beat in the cycle after that handshake
-  // rather than in it, because an end decision that waited for the output buffer
-  // is taken in that cycle and must go first.
+  // delay it. The next status-only beat is loaded in the cycle after that handshake,
+  // and from that cycle no end decision is taken while one is queued (window_q).
   assign dec_load      = busy_q && !status_loaded_q && out_ready;
   assign so_load       = so_full_q && !busy_q && !dec_take && out_ready;
 
@@ -137,7 +141,7 @@ module vy_synd_out
     tdata_d         = tdata_q;
     tlast_d         = tlast_q;
 
-    if (busy_q && status_loaded_q && status_accept) begin
+    if (dec_done) begin
       busy_d = 1'b0;
     end
 
@@ -170,6 +174,30 @@ module vy_synd_out
   assign so_full_d = so_next_q || (so_full_q && !so_load) || so_push;
   assign so_next_d = (so_next_q && !so_load) || (so_full_q && !so_load && so_push);
 
+  // Status-only beats first. The run after a decode packet's status handshake H is
+  // the longest series of cycles from H + 1 on in each of which a status-only beat is
+  // held here and fewer than RunLoads were loaded in the earlier cycles of the series.
+  // window_q is set in H + 1 and after every cycle of the run. vy_rrc hands a beat
+  // over in E + 3 at the earliest, and later only while this register holds an older
+  // one, so a beat is held here exactly while it is queued, from E + 4 up to the cycle
+  // in which it is loaded. obuf_free_o is low in the run, so every emitting end
+  // decision, held or at its own Y, is taken after it. RunLoads covers the at most
+  // NumTags - 1 beats queued in H.
+  localparam int unsigned RunLoads = 32;
+  localparam int unsigned RunW = $clog2(RunLoads + 1);
+
+  logic            window_q;
+  logic            window_d;
+  logic [RunW-1:0] run_loads_q;
+  logic [RunW-1:0] run_loads_d;
+  logic            run;
+  logic            run_d;
+
+  assign run         = window_q && so_full_q && (run_loads_q < RunW'(RunLoads));
+  assign window_d    = dec_done || run;
+  assign run_loads_d = dec_done ? '0 : run_loads_q + RunW'(run && so_load);
+  assign run_d       = window_d && so_full_d && (run_loads_d < RunW'(RunLoads));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q          <= 1'b0;
@@ -179,6 +207,8 @@ module vy_synd_out
       tlast_q         <= 1'b0;
       so_full_q       <= 1'b0;
       so_next_q       <= 1'b0;
+      window_q        <= 1'b0;
+      run_loads_q     <= '0;
       obuf_free_o     <= 1'b0;
     end else begin
       busy_q          <= busy_d;
@@ -188,7 +218,9 @@ module vy_synd_out
       tlast_q         <= tlast_d;
       so_full_q       <= so_full_d;
       so_next_q       <= so_next_d;
-      obuf_free_o     <= !busy_d;
+      window_q        <= window_d;
+      run_loads_q     <= run_loads_d;
+      obuf_free_o     <= !busy_d && !run_d;
     end
   end
 
@@ -232,5 +264,11 @@ module vy_synd_out
   `VY_PROVE(a_tuser_last, !m_axis_tvalid_o || m_axis_tuser_o == m_axis_tlast_o)
   `VY_PROVE(a_status_only_idle, !so_load || (!busy_q && !dec_take))
   `VY_PROVE(a_so_next_full, !so_next_q || so_full_q)
+  `VY_ASSERT_INIT(a_run_covers_tags, NumTags <= RunLoads)
+  `VY_PROVE(a_obuf_free, !obuf_free_o || (!busy_q && !run))
+  `VY_PROVE(a_window_idle, !window_q || !busy_q)
+  `VY_PROVE(a_run_loads, 32'(run_loads_q) <= RunLoads)
+  `VY_PROVE(a_run_no_take, !(run && dec_take))
+  `VY_PROVE(a_run_so_load, !(run && out_ready) || so_load)
 
 endmodule

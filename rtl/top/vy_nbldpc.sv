@@ -407,56 +407,82 @@ module vy_nbldpc
   // Status-only packets on time: a job that ends in cycle E has its status beat
   // loaded in the first cycle from E + 4 on in which the output register is free
   // and no decode packet is pending, so the beat is presented one cycle later.
-  // Beats of jobs ending together go one per cycle.
+  // Beats of jobs ending together go one per cycle. A beat is queued from E + 4
+  // until it is loaded. In the run after a decode packet's status handshake H, the
+  // cycles from H + 1 on in each of which a beat is queued and fewer than 32 were
+  // loaded before in the run (so_run), no emitting end decision is taken, and a held
+  // one is taken in the first cycle after the run.
   localparam int unsigned SoLead = 4;
   localparam int unsigned SoCountW = TagW + 1;
+  localparam int unsigned SoRunLoads = 32;
+  localparam int unsigned SoRunW = $clog2(SoRunLoads + 1);
 
   logic    [  SoLead-1:0][SoCountW-1:0] so_ended_q;
   logic    [SoCountW-1:0]               so_owed_q;
   logic    [SoCountW-1:0]               so_due;
   logic                                 dec_pending_q;
+  logic                                 dec_emit;
+  logic                                 dec_done;
   logic                                 out_free;
   logic                                 out_free_q;
   logic                                 so_free;
   logic                                 so_expect_q;
   logic                                 so_seen;
+  logic                                 so_load;
+  logic                                 so_run_q;
+  logic                                 so_run;
+  logic    [  SoRunW-1:0]               so_run_loads_q;
   logic                                 out_decode;
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the check reads only the outcome of the status beat
   status_t                              out_status;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign out_status = status_t'(m_axis_tdata_o);
   assign out_decode = (out_status.outcome == OutSuccess) || (out_status.outcome == OutFail);
   assign out_free = !m_axis_tvalid_o || m_axis_tready_i;
+  assign dec_emit = dec_end_valid && dec_end.emit;
+  assign dec_done = m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o && out_decode;
   assign so_due = so_owed_q + so_ended_q[SoLead-1];
-  assign so_free = out_free && !(dec_end_valid && dec_end.emit) && !dec_pending_q;
+  assign so_free = out_free && !dec_emit && !dec_pending_q;
+  assign so_load = (so_due != '0) && so_free;
+  assign so_run = so_run_q && (so_due != '0) && (32'(so_run_loads_q) < SoRunLoads);
   assign so_seen = m_axis_tvalid_o && out_free_q && m_axis_tlast_o && !out_decode;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      so_ended_q    <= '0;
-      so_owed_q     <= '0;
-      dec_pending_q <= 1'b0;
-      out_free_q    <= 1'b1;
-      so_expect_q   <= 1'b0;
+      so_ended_q     <= '0;
+      so_owed_q      <= '0;
+      dec_pending_q  <= 1'b0;
+      out_free_q     <= 1'b1;
+      so_expect_q    <= 1'b0;
+      so_run_q       <= 1'b0;
+      so_run_loads_q <= '0;
     end else begin
       so_ended_q[0] <= SoCountW'($countones(u_rrc.job_end));
       for (int unsigned k = 1; k < SoLead; k++) begin
         so_ended_q[k] <= so_ended_q[k-1];
       end
-      so_owed_q   <= so_due - SoCountW'((so_due != '0) && so_free);
-      so_expect_q <= (so_due != '0) && so_free;
+      so_owed_q   <= so_due - SoCountW'(so_load);
+      so_expect_q <= so_load;
       out_free_q  <= out_free;
-      if (pkt_done && out_decode) begin
+      so_run_q    <= dec_done || so_run;
+      if (dec_done) begin
+        so_run_loads_q <= '0;
+      end else if (so_run && so_load) begin
+        so_run_loads_q <= so_run_loads_q + 1'b1;
+      end
+      if (dec_done) begin
         dec_pending_q <= 1'b0;
       end
-      if (dec_end_valid && dec_end.emit) begin
+      if (dec_emit) begin
         dec_pending_q <= 1'b1;
       end
     end
   end
 
   `VY_ASSERT(a_status_only_cycle, so_seen == so_expect_q)
+  `VY_ASSERT(a_status_only_first, !(so_run && dec_emit))
+  `VY_ASSERT(a_held_end_taken, u_sched.u_ctrl.hold_q && !dec_pending_q && !so_run |-> dec_emit)
 `endif
 
 endmodule
