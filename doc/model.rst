@@ -285,11 +285,25 @@ response. For example, with ``WAIT_LIMIT`` at 3,000 and an end decision at cycle
 10,000, the job ends TIMEOUT at 13,001 unless the last beat of its read is taken by
 then.
 
-The model also places every status-only beat and every read request to the cycle, by
-the rules of the Interface document (Status-only packets, Request timing). A
-status-only beat is loaded in the first cycle from E + 4 that follows the load of the
-beat ahead of it, in which the output register is free and no decode packet is
-pending, and it is presented in the next cycle. A request reaches the head of the
+The model also places every status-only beat, every end decision of a decode packet
+and every read request to the cycle, by the rules of the Interface document
+(Status-only packets, Request timing). A status-only beat is loaded in the first cycle
+from E + 4 that follows the load of the beat ahead of it, in which the output register
+is free and no decode packet is pending, and it is presented in the next cycle. The
+beat is queued from E + 4 up to its load. An end decision that produces a decode
+packet is taken at its own Y, unless the previous decode packet is still pending then
+or status-only beats have been queued in every cycle since that packet's status beat
+was accepted in H. It is then taken in the first cycle after H in which no beat is
+queued, or after the 32nd beat loaded since H, and a beat that joins the queue while
+the others go out extends the wait up to that limit. The
+first payload beat is loaded in the first cycle from Y + 1 in which the output
+register is free. Beats and decisions move each other, so the model places them
+together from the handshakes of the trace, and the next replay of the timeline takes
+the decisions of the previous one. Every status-only beat must also be accepted
+behind at most one decode packet, counted by the handshakes of their status beats from
+E + 4 on, and a case can name the tags whose status-only packets it needs for that
+check (``status_only_tags``). A job whose step-0 page names a slot that the setup did
+not commit ends BAD_PROFILE at its creation. A request reaches the head of the
 queue in Q + 2, or in the cycle after the one ahead of it leaves, and it leaves when
 the request port is free, or is dropped there when its job has ended in an earlier
 cycle. The model takes E from its own replay, Q from the end decision, the response
@@ -297,7 +311,9 @@ that closes the tag's previous request and the departure of a cancelled request 
 the tag, and the free cycles of both ports from the trace. For example, with the
 decode packet of another job pending from 104 to the handshake of its status beat in
 240, a job aborted while it waits for its read in 102 must have its status beat
-presented in 242.
+presented in 242. If a second decode packet has waited for the buffer since 200, that
+beat is loaded in 241 and the decision is taken in 242, and a second beat of the same
+end cycle moves the decision to 243.
 
 A written register value counts from the cycle of the write's BVALID, two cycles after
 its acceptance, and the model keeps the enable, both timer limits, the offsets and the
@@ -446,7 +462,12 @@ one created in a + 3. The tests of ``test_flow_timing.py`` work through the exam
 the Interface document for both rules and move E and Q, the port's ready, the number of
 jobs that end together, a decode packet that meets a status-only beat and a cancelled
 request ahead in the queue, and each one checks that a beat or request one cycle early or
-late is reported.
+late is reported. They also pin an end decision held behind one and behind two beats
+queued at H, a beat that joins the queue while the others go out and one that comes a
+cycle after the queue has emptied, which waits for the decode packet, a decision at its
+own Y with no packet before it, which still goes first, and 32 beats behind a packet
+with ready held high, which leave the next decision at its own Y, and 40 beats
+behind a packet, of which the run takes 32 before the decision.
 
 Accuracy
 --------

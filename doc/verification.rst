@@ -528,7 +528,14 @@ checks:
   E is the model's own end cycle of the job (the abort mark or discard, the stopping
   iteration end, the timer expiry or the error response). A decode packet is pending
   from its end decision to the handshake of its status beat. Status-only packets also
-  leave in the order their jobs ended, lowest tag first within a cycle;
+  leave in the order their jobs ended, lowest tag first within a cycle, and each one
+  behind at most one decode packet;
+- the end decision of every decode packet, seen in the cycle after the load of its
+  first payload beat, which is the first cycle from Y + 1 with the output register
+  free. Y is the decode's own end decision unless the previous decode packet is still
+  pending or status-only beats have been queued since its status handshake H. Then Y
+  is the first cycle after H in which no status-only beat is queued;
+- a BAD_PROFILE job for every step-0 page that names a slot the setup did not commit;
 - every counter, ``STATUS`` and the ``PACKET`` and ``PROTO_ERR`` bits of
   ``IRQ_STATUS`` exactly, at the end and after the reset, ``PROF_TIMING`` after every
   commit, and a cleared valid bit in ``PROF_STATUS`` after a table write;
@@ -536,7 +543,9 @@ checks:
   when it takes them, which must be those the case decoded with;
 - every register access gets OKAY, every port takes its transfer in the first cycle
   after reset, and a read of ``CTRL`` in that cycle returns the reset value;
-- at least 32 live jobs at once where the case asks for it (``expect_live``).
+- at least 32 live jobs at once where the case asks for it (``expect_live``), and a
+  status-only packet of each tag and outcome that the case names
+  (``status_only_tags``).
 
 Both timing rules were shown to catch a one-cycle move of the RTL, on copies with the
 RTL assertions compiled out so that only the port checks could see it. A status-only
@@ -611,46 +620,69 @@ new job.
 
 ``make test`` also runs these mixes, each on a seed of its own:
 
-====================  ================================================================
-case                  traffic
-====================  ================================================================
-``flow_goshawk``      random back-pressure from start to end, 20 aborts and three
-                      abort-alls, four reprofiles, ``READ_TIMEOUT`` 4,000, 15 % error
-                      responses before and after the last page, 15 % lost reads, a
-                      request port ready 40 % of the time, and a two-cycle reset to
-                      epoch 0
-``flow_harrier``      a one-cycle reset at cycle 4,000, while the first reads load,
-                      then both timers and two reprofiles
-``flow_hobby``        decodes of up to 6, 10 and 12 iterations at 9.8 to 11.4 dB, most
-                      jobs allowed step 2, 12 aborts and random back-pressure
-``flow_jackdaw``      48 jobs on tags 0 to 3 only, 30 % lost reads, late pages and
-                      responses up to 600 cycles late, so every tag is reused while
-                      its earlier request is still outstanding
-``flow_plover``       the ``flow_jackdaw`` mix on another seed, in which a request held
-                      at the port outlives its job's read timer and leaves after a new
-                      job has taken the tag
-``flow_merlin``       the request port held for 30,000 cycles with 31 jobs live, two
-                      abort-alls and random back-pressure
-``flow_peregrine``    the ``flow_merlin`` mix on another seed with ``WAIT_LIMIT``
-                      40,000, which reached 32 jobs live and 32 requests queued
-``flow_dunlin``       ``READ_TIMEOUT`` 650, so step-2 reads and slow step-1 reads time
-                      out while their pages arrive, and the rest of such a read is
-                      dropped
-``flow_sanderling``   60 aborts and five abort-alls in 45,000 cycles, so marks land in
-                      every phase of a job, with an output hold of 2,000 cycles
-``flow_stint``        a reset of seven cycles at cycle 22,000, while a packet has been
-                      held at the output for 4,000 cycles, with the hold going on after
-                      the reset
-``flow_fulmar``       an abort-all accepted in the cycle before the first job is
-                      created, 20 aborts and three abort-alls under a request port held
-                      for 15,000 cycles, an output hold and a reset
-``flow_bullfinch``    output ready held low from cycle 6,000 to 12,000, 24,000 to
-                      31,000 and 40,000 to 42,000, so finished and aborted jobs queue
-                      behind a held packet, with 10 aborts and both timers
-====================  ================================================================
+==============================  ==========================================================
+case                            traffic
+==============================  ==========================================================
+``flow_goshawk``                random back-pressure from start to end, 20 aborts and
+                                three abort-alls, four reprofiles, ``READ_TIMEOUT`` 4,000,
+                                15 % error responses before and after the last page, 15 %
+                                lost reads, a request port ready 40 % of the time, and a
+                                two-cycle reset to epoch 0
+``flow_harrier``                a one-cycle reset at cycle 4,000, while the first reads
+                                load, then both timers and two reprofiles
+``flow_hobby``                  decodes of up to 6, 10 and 12 iterations at 9.8 to
+                                11.4 dB, most jobs allowed step 2, 12 aborts and random
+                                back-pressure
+``flow_jackdaw``                48 jobs on tags 0 to 3 only, 30 % lost reads, late pages
+                                and responses up to 600 cycles late, so every tag is
+                                reused while its earlier request is still outstanding
+``flow_plover``                 the ``flow_jackdaw`` mix on another seed, in which a
+                                request held at the port outlives its job's read timer and
+                                leaves after a new job has taken the tag
+``flow_merlin``                 the request port held for 30,000 cycles with 31 jobs live,
+                                two abort-alls and random back-pressure
+``flow_peregrine``              the ``flow_merlin`` mix on another seed with
+                                ``WAIT_LIMIT`` 40,000, which reached 32 jobs live and 32
+                                requests queued
+``flow_dunlin``                 ``READ_TIMEOUT`` 650, so step-2 reads and slow step-1
+                                reads time out while their pages arrive, and the rest of
+                                such a read is dropped
+``flow_sanderling``             60 aborts and five abort-alls in 45,000 cycles, so marks
+                                land in every phase of a job, with an output hold of 2,000
+                                cycles
+``flow_stint``                  a reset of seven cycles at cycle 22,000, while a packet
+                                has been held at the output for 4,000 cycles, with the
+                                hold going on after the reset
+``flow_fulmar``                 an abort-all accepted in the cycle before the first job is
+                                created, 20 aborts and three abort-alls under a request
+                                port held for 15,000 cycles, an output hold and a reset
+``flow_bullfinch``              output ready held low from cycle 6,000 to 12,000, 24,000
+                                to 31,000 and 40,000 to 42,000, so finished and aborted
+                                jobs queue behind a held packet, with 10 aborts and both
+                                timers
+``status_only_backpressure``    output ready high in each cycle with a chance of 4 %, with
+                                a decode of the default profile always waiting for the
+                                buffer, and at cycle 1,500 of the traffic a step-0 page
+                                naming the empty slot 3: the BAD_PROFILE status beat must
+                                leave behind at most one decode packet and in the cycle
+                                the model gives (``status_only_backpressure_timeout`` does
+                                the same with a job that times out under ``WAIT_LIMIT``
+                                300)
+==============================  ==========================================================
 
 In the same run each of these mixes simulated in 37 to 74 s (``flow_peregrine`` the
 longest) and generated in 21 to 50 s.
+
+The two ``status_only_backpressure`` cases pace their traffic instead of drawing it.
+Tags 0 to 3 arrive back to back, tag 20 follows 1,500 cycles after the start, and from
+then on a page of the next tag of 4 to 19 is sent whenever fewer than two of those
+tags wait for their packets, up to cycle 16,000 of the traffic. Every decode runs one
+iteration, and the output ready comes from a stream of its own, seeded by a name in the
+case file. So whenever a decode packet's status beat is accepted, the next decode
+packet is already waiting and would overtake a queued status-only beat. On the RTL
+that still let it, the beat of tag 20 left behind 11 decode packets (9 in the timeout
+case), and both cases fail there.
+They simulate in about 10 s and generate in under 40 s.
 
 In ``flow_merlin`` tag 0 has a request held at the port when an abort-all ends its
 job, and the tag takes a new job before the old request leaves and is answered. The

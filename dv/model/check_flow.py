@@ -50,6 +50,7 @@ def main():
                f"latency={model.checked_latency} checked {model.deviations} off "
                f"counters={model.counter_reads} read {model.inexact_counts} as a range "
                f"replays={model.replays} timed: status_only={model.checked_beats} "
+               f"decisions={model.checked_decisions} bounded={model.checked_bounds} "
                f"presented={model.checked_requests} dropped={model.checked_drops} "
                f"errors={len(model.errors)}")
     print(("PASS " if not model.errors else "FAIL ") + summary)

@@ -67,7 +67,8 @@ class FlowCase:
         self.name = spec["name"]
         self.seed = seed_of(spec["seed"])
         self.rng = np.random.default_rng([self.seed, 11])
-        self.profiles = {slot: load_profile(name) for slot, name in SLOT_PROFILES.items()}
+        slots = {int(slot): name for slot, name in spec.get("slots", SLOT_PROFILES).items()}
+        self.profiles = {slot: load_profile(name) for slot, name in slots.items()}
         self.timing = {slot: schedule.profile_timing(p) for slot, p in self.profiles.items()}
         self.offsets = channel.DEFAULT_OFFSETS
         ch = channel.TlcChannel(spec.get("table_snr_db", 11.0))
@@ -91,9 +92,21 @@ class FlowCase:
             slot = 1 if self.rng.random() < worn_share else 0
             last_step = int(self.rng.choice(3, p=self.spec.get("last_step_mix", [0.2, 0.3, 0.5])))
             snr = float(snrs[int(self.rng.integers(len(snrs)))])
-            self.jobs.append(dict(index=n, tag=tags[n], slot=slot, last_step=last_step,
-                                  snr_db=snr, pages={}, decodes={}))
-        for slot in (0, 1):
+            job = dict(index=n, tag=tags[n], slot=slot, last_step=last_step, snr_db=snr, pages={},
+                       decodes={})
+            job.update(self.spec.get("overrides", {}).get(str(n), {}))
+            self.jobs.append(job)
+
+        # A job that names a slot without a profile gets a default codeword and no decode
+        for job in self.jobs:
+            if job["slot"] not in self.profiles:
+                rng = np.random.default_rng([self.seed, 12, job["index"]])
+                encoder = Encoder(load_profile("default"))
+                code = encoder.encode(encoder.random_payload(rng, 1))[0]
+                voltage = channel.TlcChannel(job["snr_db"]).write(rng, symbol_bits(code))
+                pages, _ = channel.TlcChannel(job["snr_db"]).read(voltage, self.offsets[0])
+                job["pages"][0] = [self.page(p) for p in pages]
+        for slot in sorted(self.profiles):
             mine = [j for j in self.jobs if j["slot"] == slot]
             if not mine:
                 continue
@@ -213,6 +226,8 @@ class FlowCase:
     def files(self):
         knobs = dict(DEFAULT_KNOBS)
         knobs.update(self.spec.get("knobs", {}))
+        if "out_ready_seed" in self.spec:
+            knobs["out_ready_seed"] = seed_of(self.spec["out_ready_seed"]) & 0x7FFFFFFF
         knobs["reg_ctrl"] = REG["REG_CTRL"]
         for name in READBACK:
             knobs[f"readback_{name.lower()}"] = REG[f"REG_{name}"]
@@ -243,6 +258,7 @@ class FlowCase:
             read_timeout=self.read_timeout, wait_limit=self.wait_limit,
             reset_epoch=(self.spec.get("reset") or {}).get("epoch"),
             expect_live=self.spec.get("expect_live", 0),
+            status_only_tags=self.spec.get("status_only_tags", []),
             slots={str(s): p.name for s, p in self.profiles.items()},
             offsets={str(s): list(o) for s, o in self.offsets.items()},
             gamma=list(self.gamma),
@@ -274,6 +290,9 @@ def main():
 
     ends = {}
     for job in case.jobs:
+        if not job["decodes"]:
+            ends["no decode"] = ends.get("no decode", 0) + 1
+            continue
         last = max(job["decodes"])
         key = f"step {last} {'ok' if job['decodes'][last]['success'] else 'fail'}"
         ends[key] = ends.get(key, 0) + 1

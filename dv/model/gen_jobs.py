@@ -1141,7 +1141,8 @@ def race_output(s):
 
     # Output held while a decode packet streams. Its end decision makes the next decode
     # packet wait for the buffer, and an abort ends a job that waits for a read. Both
-    # are pending when the output frees, and the decode packet must go first.
+    # are pending when the output frees, and the status-only beat queued at the first
+    # packet's status handshake goes ahead of the waiting decode packet.
     w = s.bad(1)
     s.failed_step0("h0", w, tag=22)
     s.add("OUT", 0)
@@ -1158,7 +1159,7 @@ def race_output(s):
     s.add("WAIT", 20)
     s.add("OUT", 1)
     s.packets_seen()
-    s.add("ORDER", held, waiting, status)
+    s.add("ORDER", held, status, waiting)
     s.response(22)
     s.live_jobs(0)
     s.timeline_reset()

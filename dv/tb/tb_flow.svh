@@ -242,6 +242,7 @@ task automatic flow_action(line_t tokens);
 endtask
 
 task automatic run_flow();
+  int ready_permille;
   vy_flow_pkg::open_trace();
   vy_flow_pkg::note($sformatf("START %0d", cycle));
 
@@ -259,6 +260,9 @@ task automatic run_flow();
     $fatal(1, "flow.txt: register knobs missing");
   watchdog_bound   = longint'(vy_flow_pkg::get_knob("watchdog", 200000));
   out_ready_random = vy_flow_pkg::get_knob("out_random", 0) != 0;
+  ready_permille   = vy_flow_pkg::get_knob("out_ready_permille", 0);
+  if (ready_permille > 0)
+    u_sink.fixed_ready(ready_permille, vy_flow_pkg::get_knob("out_ready_seed", 0));
   u_chan.start();
 
   foreach (vy_flow_pkg::actions[i]) begin

@@ -32,8 +32,18 @@ module vy_axis_sink
   logic                    last_q = '0;
   logic                    user_q = '0;
 
+  // Fixed ready density: ready is high in each cycle with the given chance, from a
+  // stream of its own
+  int unsigned             fixed_permille = 0;
+  int unsigned             fixed_rng = 0;
+
   function automatic void seed(int unsigned value);
     rng = seed_for(value, 5);
+  endfunction
+
+  function automatic void fixed_ready(int unsigned permille, int unsigned value);
+    fixed_permille = permille;
+    fixed_rng = seed_for(value, 7);
   endfunction
 
   initial tready_o = 1'b0;
@@ -43,6 +53,7 @@ module vy_axis_sink
     if (out_hold) return 1'b0;
     if (out_hold_last && tvalid_i === 1'b1 && tlast_i === 1'b1) return 1'b0;
     if (!out_ready_random) return 1'b1;
+    if (fixed_permille != 0) return rnd(fixed_rng) % 1000 < fixed_permille;
     if (stall_left > 0) begin
       stall_left--;
       return 1'b0;

@@ -119,17 +119,39 @@ function automatic bit flow_request_due(int index);
       flow_resets != flow_requests[index].resets_at_accept;
 endfunction
 
+// Paced arrivals. Job timed_job waits until timed_after cycles after the start. The
+// jobs after it wait while arrival_backlog tags, other than the timed job's, have a
+// packet outstanding. No job starts from arrival_until cycles after the start on.
+longint flow_start = 0;
+
+function automatic bit flow_arrivals_over();
+  return get_knob("arrival_until", 0) > 0 && cycle >= flow_start + get_knob("arrival_until", 0);
+endfunction
+
+function automatic int flow_backlog();
+  int timed = get_knob("timed_job", -1);
+  int count = 0;
+  foreach (step0_sent_by_tag[t])
+  if (packets_by_tag[t] < step0_sent_by_tag[t] && !(timed >= 0 && t == jobs[timed].tag)) count++;
+  return count;
+endfunction
+
 function automatic bit flow_arrival_due();
   int tag;
+  int timed = get_knob("timed_job", -1);
+  int backlog = get_knob("arrival_backlog", 0);
   if (flow_next_job >= jobs.size() || flow_hold_arrivals || cycle < flow_next_arrival) return 1'b0;
+  if (flow_arrivals_over()) return 1'b0;
+  if (flow_next_job == timed && cycle < flow_start + get_knob("timed_after", 0)) return 1'b0;
+  if (backlog > 0 && flow_next_job > timed && flow_backlog() >= backlog) return 1'b0;
   tag = jobs[flow_next_job].tag;
   return packets_by_tag[tag] >= step0_sent_by_tag[tag] && !flow_tag_blocked[tag];
 endfunction
 
 function automatic bit flow_all_done();
   foreach (step0_sent_by_tag[t]) if (packets_by_tag[t] < step0_sent_by_tag[t]) return 1'b0;
-  return flow_next_job >= jobs.size() && flow_requests.size() == 0 && responses.size() == 0 &&
-      !s_axis_tvalid_o && !rd_rsp_valid_o;
+  return (flow_next_job >= jobs.size() || flow_arrivals_over()) && flow_requests.size() == 0 &&
+      responses.size() == 0 && !s_axis_tvalid_o && !rd_rsp_valid_o;
 endfunction
 
 // Called by the sequencer as reset is asserted: every job is gone, and arrivals wait
@@ -251,6 +273,7 @@ initial begin : flow_stream
   flow_request_t request;
   bit done;
   wait (started && flow_mode);
+  flow_start = cycle;
   @(negedge clk_i);
   forever begin
     due.delete();

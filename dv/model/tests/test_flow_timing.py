@@ -2,8 +2,8 @@
 
 import pytest
 
-from vy_model.jobflow import (NEVER, FlowModel, Job, Packet, Request, busy_spans, queue_departures,
-                              status_load)
+from vy_model.jobflow import (NEVER, FlowModel, Job, Packet, Request, busy_spans, place_output,
+                              queue_departures, status_load)
 from vy_model.profiles import load
 from vy_model.regmap import REG
 
@@ -37,10 +37,11 @@ def test_document_example_behind_a_decode_packet():
     assert present_in_order([102, 102], pending=[(104, 240)]) == [242, 243]
 
 
-def test_document_example_behind_a_waiting_end_decision():
-    # A second end decision waited for the buffer and is taken in 241, and its packet
-    # of 128 payload beats leaves from 243 with its status beat accepted in 371
-    assert present_in_order([102, 102], pending=[(104, 240), (241, 371)]) == [373, 374]
+def test_document_example_ahead_of_a_waiting_end_decision():
+    # A second end decision waits for the buffer, and both beats go out before it
+    loads, decided = place_output([102, 102], [(104, 240), (200, 500)], IDLE)
+    assert loads == [241, 242]
+    assert decided == [104, 243]
 
 
 @pytest.mark.parametrize("end", [0, 57, 102, 103, 4099])
@@ -81,6 +82,94 @@ def test_beat_waits_for_a_presented_decode_beat():
     # A beat still presented in the load cycle holds the register even after the
     # packet stopped being pending, for example the last beat of a reset era
     assert status_load(100, None, busy_spans([(103, 110)]), []) == 110
+
+
+# Status-only beats behind a decode packet whose status beat is accepted in H = 240.
+# Decode packet A ends at 104, and B's end decision is held since 200 unless a test
+# says otherwise.
+
+H = 240
+
+
+def behind(ends, spans=(), natural=200):
+    """Presentation cycles of the beats and the end decision of B."""
+    loads, decided = place_output(ends, [(104, H), (natural, 900)], busy_spans(spans))
+    assert decided[0] == 104
+    return [load + 1 for load in loads], decided[1]
+
+
+def test_held_decision_with_one_beat_queued():
+    # Loaded in H + 1, and the decision follows in H + 2
+    assert behind([150]) == ([H + 2], H + 2)
+    # Queued exactly at H + 1
+    assert behind([H - 3]) == ([H + 2], H + 2)
+
+
+def test_held_decision_with_two_beats_queued():
+    assert behind([150, 160]) == ([H + 2, H + 3], H + 3)
+    # The first beat is held at the port until 260, so the second is loaded there and
+    # the decision waits for it
+    assert behind([150, 160], spans=[(H + 2, 260)]) == ([H + 2, 261], 261)
+
+
+def test_beat_that_joins_the_run():
+    # Held first beat as above. The third beat is queued from 261, while the second
+    # one is loaded in 260, so it joins and the decision moves to 262.
+    spans = [(H + 2, 260)]
+    assert behind([150, 160, 257], spans=spans) == ([H + 2, 261, 262], 262)
+
+
+def test_beat_one_cycle_after_the_run_waits():
+    # Queued from 262, one cycle after the run has ended in 261: B goes first, and the
+    # beat follows B's status handshake in 900
+    spans = [(H + 2, 260)]
+    assert behind([150, 160, 258], spans=spans) == ([H + 2, 261, 902], 261)
+
+
+def test_decision_without_a_beat_takes_the_free_buffer():
+    assert behind([]) == ([], H + 1)
+    # A beat queued from H + 2 comes too late for the run
+    assert behind([H - 2]) == ([902], H + 1)
+
+
+def test_run_holds_a_decision_at_its_own_y():
+    # B would end at H + 2 on its own, inside the run of two beats
+    assert behind([150, 160], natural=H + 2) == ([H + 2, H + 3], H + 3)
+    # After the run it keeps its own Y
+    assert behind([150, 160], natural=H + 4) == ([H + 2, H + 3], H + 4)
+
+
+def test_own_end_decision_without_a_run_goes_first():
+    # No decode packet before it: a beat queued from Y itself waits for the packet
+    loads, decided = place_output([101], [(105, 400)], IDLE)
+    assert (loads, decided) == ([401], [105])
+    # Queued one cycle earlier, the beat goes first
+    loads, decided = place_output([100], [(105, 400)], IDLE)
+    assert (loads, decided) == ([104], [105])
+    # The run behind A is over: the beat queued from B's own Y waits for B
+    assert behind([296], natural=300) == ([902], 300)
+    assert behind([295], natural=300) == ([300], 300)
+
+
+def test_ready_high_changes_no_end_decision():
+    # All 32 tags end together behind A and go out one a cycle, which is over long
+    # before the next decode can end (112 cycles after H at the earliest)
+    presented, decided = behind([150] * 32, natural=H + 112)
+    assert presented == list(range(H + 2, H + 34))
+    assert decided == H + 112
+    assert behind([150] * 32, natural=H + 30) == (presented, H + 33)
+
+
+def test_run_ends_after_32_loads():
+    # More beats than the run takes, all queued: the decision follows the 32nd load,
+    # and the rest wait for B's status handshake in 900
+    presented, decided = behind([150] * 40, natural=H + 1)
+    assert presented == list(range(H + 2, H + 34)) + list(range(902, 910))
+    assert decided == H + 33
+    # Beats that join one a cycle while the run goes on count against it as well
+    presented, decided = behind([H - 3 + k for k in range(40)], natural=H + 1)
+    assert presented[:32] == list(range(H + 2, H + 34))
+    assert decided == H + 33
 
 
 # Read requests
@@ -167,39 +256,90 @@ def model():
                   slots={"0": "default"}, offsets={"1": [0, 0, 0], "2": [0] * 7}, jobs=[])
     flow = FlowModel(config, {}, {"0": load("default")}, REG)
     flow.resets, flow.pending, flow.packets, flow.requests, flow.closed = [], [], [], [], {}
+    flow.jobs = []
     return flow
 
 
 def aborted(model, tag, end, presented, accepted=None):
-    job = Job(len(model.packets), tag, 0, 1, 100, EPOCH, 0, end_window=(end, end))
+    job = Job(len(model.jobs), tag, 0, 1, 100, EPOCH, 0, end_window=(end, end))
+    job.allowed = [(ABORTED, 1, None)]
     packet = Packet(presented, presented if accepted is None else accepted, [],
                     dict(tag=tag, outcome=ABORTED), 0, job)
     job.packet = packet
     model.packets.append(packet)
+    model.jobs.append(job)
     return job
+
+
+def decoded(model, tag, natural, presented, accepted):
+    """A decode packet whose end decision falls at natural on a free buffer."""
+    job = Job(len(model.jobs), tag, 0, 0, 50, EPOCH, 0)
+    job.packet = Packet(presented, accepted, [0] * 128, dict(tag=tag, outcome=0), 0, job)
+    model.packets.append(job.packet)
+    model.jobs.append(job)
+    model.decode_packets.append(dict(era=0, natural=natural, handshake=accepted, key=(job.plan, 0)))
+    return job
+
+
+def judge_output(model):
+    """Places the output as the replay does, then runs the checks on the placement."""
+    decided = model.place_output()
+    model.pending = [(decided[(job.plan, 0)], job.packet.presented, job) for job in model.jobs
+                     if (job.plan, 0) in decided]
+    model.errors, model.checked_beats, model.checked_decisions = [], 0, 0
+    model.check_status_timing()
+    model.check_decisions()
+    model.check_status_bound()
+    return decided
 
 
 @pytest.mark.parametrize("shift", [-1, 0, 1])
 def test_status_timing_check_is_exact(model, shift):
     aborted(model, 9, 102, 108 + shift)
     aborted(model, 3, 102, 107)
-    model.check_status_timing()
+    judge_output(model)
     assert model.checked_beats == 2
     assert bool(model.errors) == (shift != 0)
 
 
 def test_status_timing_check_sees_a_pending_decode(model):
-    decode = Job(7, 12, 0, 0, 50, EPOCH, 0)
-    decode.packet = Packet(106, 240, [0] * 128, dict(tag=12, outcome=0), 0, decode)
-    model.packets.append(decode.packet)
-    model.pending = [(104, 106, decode)]
+    decoded(model, 12, 104, 106, 240)
     aborted(model, 3, 102, 242)
     aborted(model, 9, 102, 243)
-    model.check_status_timing()
+    judge_output(model)
     assert model.errors == [] and model.checked_beats == 2
     model.packets[-1].presented = 242
-    model.check_status_timing()
+    judge_output(model)
     assert len(model.errors) == 1
+
+
+@pytest.mark.parametrize("shift", [-1, 0, 1])
+def test_held_decision_check_is_exact(model, shift):
+    # Beat of tag 3 held at the port from 242 to 250, so the beat of tag 9 is loaded
+    # in 250 and the decision of tag 13 follows in 251. Its first payload beat is
+    # loaded in 252, once the beat of tag 9 has been accepted.
+    decoded(model, 12, 104, 106, H)
+    aborted(model, 3, 102, 242, 250)
+    aborted(model, 9, 102, 251, 251)
+    decoded(model, 13, 200, 253 + shift, 400)
+    decided = judge_output(model)
+    assert decided[(3, 0)] == 251
+    assert model.checked_decisions == 2 and model.checked_beats == 2
+    assert bool(model.errors) == (shift != 0)
+
+
+@pytest.mark.parametrize("shift", [-1, 0, 1])
+def test_status_bound_check(model, shift):
+    # The beat of tag 3 is queued from 106, behind A, whose status beat is accepted in
+    # 240. B's is accepted in 300, so a handshake of the beat in 301 comes behind two.
+    a = decoded(model, 12, 104, 106, H)
+    b = decoded(model, 13, 200, 243, 300)
+    aborted(model, 3, 102, 299, 300 + shift)
+    model.pending = [(104, 106, a), (H + 1, 243, b)]
+    model.check_status_bound()
+    assert model.checked_bounds == 1
+    assert bool(model.errors) == (shift > 0)
+    assert all("behind 2 decode packets" in e for e in model.errors)
 
 
 def waiting(model, tag, decided, ended=NEVER, presented=None, accepted=None):

@@ -47,6 +47,10 @@ CONV_READ = 143
 # presented in the cycle after its load
 STATUS_LOAD = 4
 
+# The run of status-only beats after a decode packet's status handshake ends after
+# this many loads, the most beats that can be queued at the handshake plus one
+RUN_LOADS = 32
+
 # A queued request enters the queue, and can reach its head, two cycles after Q
 QUEUE_ENTRY = 2
 
@@ -182,6 +186,10 @@ class FlowModel:
         self.inexact_counts = 0
         self.outcomes = {}
         self.checked_beats = 0
+        self.checked_decisions = 0
+        self.checked_bounds = 0
+        self.status_loads = {}
+        self.decode_packets = []
         self.checked_requests = 0
         self.checked_drops = 0
 
@@ -541,6 +549,8 @@ class FlowModel:
         self.check_status_only()
         self.check_status_order()
         self.check_status_timing()
+        self.check_status_bound()
+        self.check_decisions()
         self.check_request_timing()
         self.occupancy()
 
@@ -569,6 +579,7 @@ class FlowModel:
         errors = len(self.errors)
         events = {name: len(counter.events) for name, counter in self.counters.items()}
         self.slots, self.discard_cycles, self.loads, settled = {}, {}, {}, None
+        self.held = {}
         self.stall = np.zeros(len(self.in_level), dtype=bool)
         for self.replays in range(1, REPLAYS + 1):
             del self.errors[errors:]
@@ -580,11 +591,12 @@ class FlowModel:
             self.candidates = []
             self.replay()
             state = (self.order_expiries(), self.order_discards(), self.page_loads(),
-                     tuple((id(page), page.convert) for page in self.pages))
+                     tuple((id(page), page.convert) for page in self.pages), self.place_output())
             if state == settled:
                 return
             settled = state
             self.slots, self.discard_cycles, self.loads = state[:3]
+            self.held = state[4]
             self.stall = self.input_stalls()
         self.error(f"timer expiries, conversions or discards still move after {REPLAYS} replays")
 
@@ -595,6 +607,7 @@ class FlowModel:
         self.checked_latency = 0
         self.deviations = 0
         self.pending = []
+        self.decode_packets = []
         self.error_cycles = {rsp["cycle"] for rsp in self.closed.values() if rsp["error"]}
         self.discard_requests = []
         self.end_decisions = set()
@@ -603,6 +616,10 @@ class FlowModel:
         queue = []
         for job in self.jobs:
             page = job.pages[0][0]
+            if job.slot not in self.timing:
+                self.end_job(job, BAD_PROFILE, 0, job.created)
+                job.load_ends[0] = job.created - 1
+                continue
             if page.beats != 72:
                 self.error(f"job {job.plan}: step-0 page of {page.beats} beats accepted")
             heapq.heappush(queue, (page.taken_last, job.plan, 0, id(job), job))
@@ -653,6 +670,30 @@ class FlowModel:
                     active.remove(first)
                 cycle += 1
         return slots
+
+    def status_only_jobs(self, era):
+        """Jobs of the era that end with a status-only packet, in the order of their
+        beats."""
+        jobs = [job for job in self.jobs if job.era == era and job.allowed
+                and job.allowed[0][2] is None and job.end_window[0] < NEVER]
+        return sorted(jobs, key=lambda job: (job.end_window[0], job.tag))
+
+    def place_output(self):
+        """Load cycle of every status-only beat and end decision of every decode
+        packet, by the output rules and the handshakes of the trace. Returns the
+        decisions by (job, step) for the next replay."""
+        busy = busy_spans((p.presented, p.accepted) for p in self.packets if p.presented is not None)
+        self.status_loads, decided = {}, {}
+        eras = {job.era for job in self.jobs} | {d["era"] for d in self.decode_packets}
+        for era in sorted(eras):
+            beats = self.status_only_jobs(era)
+            packets = sorted((d for d in self.decode_packets if d["era"] == era),
+                             key=lambda d: d["natural"])
+            loads, ys = place_output([job.end_window[0] for job in beats],
+                                     [(d["natural"], d["handshake"]) for d in packets], busy)
+            self.status_loads.update((id(job), load) for job, load in zip(beats, loads))
+            decided.update((d["key"], y) for d, y in zip(packets, ys))
+        return decided
 
     def end_job(self, job, outcome, step, cycle):
         job.allowed = [(outcome, step, None)]
@@ -773,12 +814,17 @@ class FlowModel:
                     self.error(f"job {job.plan} (tag {job.tag}) step {step}: first output beat at cycle "
                                f"{packet.presented}, the formula gives {natural + 2} (deviation "
                                f"{seen_y - natural}), decode start {start}, {res['iterations']} iterations")
-            # An earlier decode packet still in the output buffer moves the end decision
-            # to the cycle the buffer frees. A status-only packet held at the port delays
-            # only the first beat.
-            if previous is not None and previous >= natural - 1:
-                y = max(natural, seen_y)
-            self.pending.append((max(natural, (previous or -NEVER) + 1), packet.presented, job))
+            # An earlier decode packet still in the output buffer, and the status-only
+            # beats that waited behind it, move the end decision. The decision comes from
+            # the previous replay, and the first replay takes the cycle after the earlier
+            # packet's handshake.
+            key = (job.plan, step)
+            if key in self.held:
+                y = self.held[key]
+            elif previous is not None and previous >= natural - 1:
+                y = previous + 1
+            self.decode_packets.append(dict(era=era, natural=natural, handshake=packet.accepted, key=key))
+            self.pending.append((y, packet.presented, job))
             self.last_packet[era] = packet.accepted
         self.release(era, which, y)
         job.decode_steps.append((step, start, y, True))
@@ -1196,31 +1242,57 @@ class FlowModel:
 
     def check_status_timing(self):
         """Every status-only beat is presented in the cycle after the load cycle that
-        the rule of the Interface document gives from its job's end, the load of the
-        beat ahead of it, the output register and the pending decode packets."""
-        busy = busy_spans((p.presented, p.accepted) for p in self.packets if p.presented is not None)
-        pending = sorted((since, job.packet.accepted) for since, _, job in self.pending)
-        beats = [p for p in self.packets if not p.payload and p.job is not None
-                 and p.job.end_window[0] < NEVER and p.presented is not None]
-        beats.sort(key=lambda p: (p.job.era, p.job.end_window[0], p.job.tag))
-        previous = {}
-        for packet in beats:
+        the rules of the Interface document give from its job's end, the beats ahead of
+        it, the output register and the end decisions of the decode packets."""
+        for packet in self.packets:
             job = packet.job
-            end = job.end_window[0]
-            if job.end_window[1] != end:
+            if packet.payload or packet.presented is None or job is None:
                 continue
-            before = previous.get(job.era)
-            previous[job.era] = packet.presented - 1
-            load = status_load(end, before, busy, pending)
-            if load >= self.era_end(job.era):
+            load = self.status_loads.get(id(job))
+            if load is None or load >= self.era_end(job.era):
                 continue
             self.checked_beats += 1
             if packet.presented != load + 1:
-                outcome = packet.status["outcome"]
-                name = OUTCOME_NAMES[outcome] if outcome < len(OUTCOME_NAMES) else str(outcome)
-                self.error(f"status-only beat of tag {job.tag} ({name}, "
-                           f"job ended at {end}) presented at cycle {packet.presented}, the rule gives "
-                           f"{load + 1}")
+                self.error(f"status-only beat of tag {job.tag} ({outcome_name(packet.status['outcome'])}, "
+                           f"job ended at {job.end_window[0]}) presented at cycle {packet.presented}, "
+                           f"the rule gives {load + 1}")
+
+    def check_status_bound(self):
+        """A status-only beat waits behind at most one decode packet: at most one
+        decode packet has its status beat accepted from the cycle in which the beat is
+        queued, E + 4, up to the cycle before its own handshake."""
+        handshakes = sorted(job.packet.accepted for _, _, job in self.pending)
+        seen = set()
+        for packet in self.packets:
+            job = packet.job
+            if packet.payload or job is None or job.end_window[0] >= NEVER:
+                continue
+            queued = job.end_window[0] + STATUS_LOAD
+            behind = bisect.bisect_left(handshakes, packet.accepted) - bisect.bisect_left(handshakes, queued)
+            self.checked_bounds += 1
+            seen.add((job.tag, outcome_name(packet.status["outcome"])))
+            if behind > 1:
+                self.error(f"status-only beat of tag {job.tag} ({outcome_name(packet.status['outcome'])}, "
+                           f"job ended at {job.end_window[0]}) accepted at cycle {packet.accepted} behind "
+                           f"{behind} decode packets, at most one is allowed")
+        for tag, name in self.cfg.get("status_only_tags", []):
+            if (tag, name) not in seen:
+                self.error(f"no status-only packet of tag {tag} with outcome {name}, which the case "
+                           f"needs for the bound")
+
+    def check_decisions(self):
+        """The first payload beat of a decode packet is loaded in the first cycle from
+        Y + 1 in which the output register is free, and presented in the next one."""
+        spans = [(p.presented, p.accepted, p) for p in self.packets if p.presented is not None]
+        for y, presented, job in self.pending:
+            if y >= self.era_end(job.era):
+                continue
+            busy = busy_spans((lo, hi) for lo, hi, p in spans if p is not job.packet)
+            want = next_free(busy, y + 1) + 1
+            self.checked_decisions += 1
+            if presented != want:
+                self.error(f"decode packet of tag {job.tag} presented at cycle {presented}, the end "
+                           f"decision in {y} gives {want}")
 
     def check_request_timing(self):
         """Every request queued by a failed decode is presented, or dropped at the head
@@ -1371,6 +1443,46 @@ def status_load(end, before, busy, pending):
         load = max(held) + 1
 
 
+def place_output(ends, decisions, busy):
+    """Load cycles of status-only beats and end decisions of decode packets. ends holds
+    the cycles in which the jobs of the beats end, in queue order, and decisions holds
+    (natural, handshake) of every decode packet in decision order: the cycle of its end
+    decision on a free buffer and the cycle in which its status beat is accepted. A beat
+    is queued from E + 4 to its load. From the cycle after a handshake, no decision is
+    taken as long as a beat is queued in every cycle and fewer than RUN_LOADS were
+    loaded since. Returns (loads, decisions)."""
+    loads, decided, pending = [], [], []
+    before = after = None
+    k = 0
+
+    def load_next():
+        nonlocal before, k
+        before = status_load(ends[k], before, busy, pending)
+        loads.append(before)
+        k += 1
+        return before + 1
+
+    for natural, handshake in decisions:
+        free = natural
+        if after is not None:
+            # Beats queued behind the previous packet go first, and so do those that
+            # join the queue while they go out
+            free = after + 1
+            run_loads = 0
+            while k < len(ends) and run_loads < RUN_LOADS and ends[k] + STATUS_LOAD <= free:
+                free = load_next()
+                run_loads += 1
+        y = max(natural, free)
+        while k < len(ends) and status_load(ends[k], before, busy, pending) < y:
+            load_next()
+        decided.append(y)
+        pending.append((y, handshake))
+        after = handshake
+    while k < len(ends):
+        load_next()
+    return loads, decided
+
+
 def queue_departures(entries, busy, era_end=NEVER):
     """Departures from the request queue, in queue order: sorted by Q, lower tags
     first within a cycle. Each entry holds queued (Q, or NEVER when it is never
@@ -1392,6 +1504,10 @@ def queue_departures(entries, busy, era_end=NEVER):
             continue
         entry.update(head=head, left=out, dropped=drop <= free, presented=None if drop <= free else out + 1)
         left = out
+
+
+def outcome_name(outcome):
+    return OUTCOME_NAMES[outcome] if outcome < len(OUTCOME_NAMES) else str(outcome)
 
 
 def byte_word(values, mask=0xFF):
