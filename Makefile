@@ -71,19 +71,24 @@ formal:
 	$(PYTHON) scripts/run_formal.py --build $(BUILD)/formal $(RUN_JOBS) \
 	  $(addprefix --known-fail ,$(FORMAL_KNOWN_FAIL))
 
-# Slow-corner libraries of the standard cells and the memory macros
+# Slow- and fast-corner libraries of the standard cells and the memory macros. The fast
+# ones are the layout flow's BC set, which leaves out the platform's second SIMPLE file.
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-STA_LIBS  := $(wildcard $(ASAP7_LIB)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
-             $(ASAP7_LIB)/fakeregfile_128x64.lib $(ASAP7_LIB)/fakeram_256x64.lib
+STA_MACRO_LIBS := $(ASAP7_LIB)/fakeregfile_128x64.lib $(ASAP7_LIB)/fakeram_256x64.lib
+STA_LIBS  := $(wildcard $(ASAP7_LIB)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) $(STA_MACRO_LIBS)
+STA_LIBS_FAST := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,AO_RVT_FF_nldm_211120.lib.gz \
+                   INVBUF_RVT_FF_nldm_220122.lib.gz OA_RVT_FF_nldm_211120.lib.gz \
+                   SIMPLE_RVT_FF_nldm_211120.lib.gz SEQ_RVT_FF_nldm_220123.lib) $(STA_MACRO_LIBS)
 SYNTH_TOP ?= vy_nbldpc
 SYNTH_PARTS := $(if $(filter vy_nbldpc,$(SYNTH_TOP)),vy_cnp_lane vy_vnp_lane) $(SYNTH_TOP)
 SYNTH_DIR := $(abspath $(BUILD))/synth_$(SYNTH_TOP)
 
 # The whole design is synthesized as three parts in parallel (each lane once, the
-# top with the lanes as black boxes) and timed as one linked netlist
+# top with the lanes as black boxes) and timed as one linked netlist, for setup at
+# the slow corner and hold at the fast corner
 synth:
 	$(MAKE) -j3 $(addprefix synth-part-,$(SYNTH_PARTS))
-	VY_LIBS="$(STA_LIBS)" VY_TOP=$(SYNTH_TOP) VY_ROOT=$(CURDIR) VY_DATA_ONLY=1 \
+	VY_LIBS="$(STA_LIBS)" VY_LIBS_FAST="$(STA_LIBS_FAST)" VY_TOP=$(SYNTH_TOP) VY_ROOT=$(CURDIR) VY_DATA_ONLY=1 \
 	  VY_NETLIST="$(foreach part,$(SYNTH_PARTS),$(SYNTH_DIR)/$(part)/netlist.v)" \
 	  sta -no_init -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log
 	$(PYTHON) syn/check_synth.py $(SYNTH_DIR) $(SYNTH_PARTS)

@@ -106,13 +106,19 @@ def main(build, design):
         corner, check = head.split()
         table, _, rest = body.partition("VY_")
         groups = re.findall(r"^(\w+)\s+(-?[\d.]+)$", table, re.M)
+
+        # Recovery and removal are the group asynchronous, setup and hold the others
+        if check in ("recovery", "removal"):
+            groups = [(group, value) for group, value in groups if group == "asynchronous"]
+        else:
+            groups = [(group, value) for group, value in groups if group != "asynchronous"]
         if not groups:
             fail(f"no slack for {check} at {corner} in {sta}")
         slacks[(corner, check)] = min(float(value) for _, value in groups)
         if rest.startswith("PATH"):
             paths[(corner, check)] = rest.partition("\n")[2].strip()
     for corner in ("WC", "BC"):
-        for check in ("setup", "hold"):
+        for check in ("setup", "hold", "recovery", "removal"):
             if (corner, check) not in slacks:
                 fail(f"no {check} slack at {corner} in {sta}")
     unrouted = re.search(r"^VY_UNROUTED (\d+)$", text, re.M)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summarize the synthesis and timing reports, failing on a missing or unparsed section."""
+"""Summarize synthesis and timing, failing on negative slack or a missing or unparsed report."""
 import pathlib
 import re
 import sys
@@ -33,7 +33,7 @@ def hierarchy(stat_text, top):
 
 def timing(sta_text):
     values = {}
-    for key in ("VY_WNS", "VY_TNS", "VY_HOLD_WNS"):
+    for key in ("VY_WNS", "VY_TNS", "VY_HOLD_WNS", "VY_HOLD_TNS"):
         match = re.search(rf"^{key} (-?[\d.]+)$", sta_text, re.M)
         if not match:
             fail(f"no {key} line in sta.log")
@@ -89,8 +89,13 @@ def main(build, parts):
     if not sta.is_file():
         fail(f"missing {sta}")
     values = timing(sta.read_text())
-    print(f"setup WNS {values['VY_WNS']:.1f} ps, TNS {values['VY_TNS']:.1f} ps, "
-          f"hold WNS {values['VY_HOLD_WNS']:.1f} ps at 425 MHz, slow corner")
+    print(f"setup WNS {values['VY_WNS']:.1f} ps, TNS {values['VY_TNS']:.1f} ps at the slow corner, "
+          f"hold WNS {values['VY_HOLD_WNS']:.1f} ps, TNS {values['VY_HOLD_TNS']:.1f} ps "
+          f"at the fast corner, 425 MHz")
+    misses = [name for name, key in (("setup", "VY_WNS"), ("hold", "VY_HOLD_WNS"))
+              if values[key] < 0]
+    if misses:
+        fail(f"negative {' and '.join(misses)} slack, see {sta}")
     return 0
 
 

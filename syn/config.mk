@@ -159,6 +159,11 @@ ifeq ($(DESIGN_NAME),vy_synd_out)
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 32 32
 export CORE_AREA = 2 2 30 30
+
+# Its own tree is only about 60 ps at BC, and the hold repair left +3.7 ps on
+# estimated wires that routing took to -8.0 ps at pkt_done_o, so the repair gets the
+# same margin as in vy_sched
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # With their halos the eight register-file macros of vy_synd_dec would cover 60 %

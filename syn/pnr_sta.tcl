@@ -1,5 +1,6 @@
 # Sign-off figures of a finished layout: slack per corner and unrouted nets
 source $::env(SCRIPTS_DIR)/load.tcl
+set sta_recovery_removal_checks_enabled 1
 load_design 6_final.odb 6_final.sdc
 set spef $::env(RESULTS_DIR)/6_final.spef
 if {[file exists $spef]} {
@@ -11,12 +12,21 @@ if {[file exists $spef]} {
 }
 set_propagated_clock [all_clocks]
 
+# Recovery and removal of rst_ni at the flops' clear pins are the group asynchronous
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     puts "VY_CORNER $corner $check"
     report_checks -corner $corner -path_delay $delay -format slack_only -digits 1
     puts "VY_PATH $corner $check"
     report_checks -corner $corner -path_delay $delay -fields {fanout cap slew} -digits 1
+  }
+  foreach {check delay} {recovery max removal min} {
+    puts "VY_CORNER $corner $check"
+    report_checks -corner $corner -path_delay $delay -path_group asynchronous \
+      -format slack_only -digits 1
+    puts "VY_PATH $corner $check"
+    report_checks -corner $corner -path_delay $delay -path_group asynchronous \
+      -fields {fanout cap slew} -digits 1
   }
 }
 
