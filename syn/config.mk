@@ -62,6 +62,14 @@ ifeq ($(DESIGN_NAME),vy_cnp_seq)
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 32 32
 export CORE_AREA = 2 2 30 30
+export HOLD_SLACK_MARGIN = 20
+endif
+
+# Both sequencers have trees of 120 to 150 ps, and with the stock repair their flop
+# outputs missed hold at BC by 11 to 16 ps after routing, as in vy_synd_out, so they
+# get its margin as well
+ifeq ($(DESIGN_NAME),vy_vnp_seq)
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # Padding did not clear the M2 end-of-line keep-out of vy_sched. Its markers sat on

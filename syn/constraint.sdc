@@ -238,7 +238,10 @@ if {$whole_block} {
       vy_out 67 v2c_edge_o
       # Lane controls passed through from vy_sched and vy_mem_pipe
       vy_out 33 {gamma_c2v_o gamma_ch_o rd_no_c2v_o rd_slot_o rd_use_ch_o ret_slot_o}
-      vy_out 33 {upd_valid_o v2c_valid_o}
+      vy_out 33 upd_valid_o
+      # Only the squash passes through to v2c_valid_o, so the split leaves most of the
+      # cycle to the coefficient lookup behind it in vy_cnp_seq
+      vy_out 40 v2c_valid_o
       vy_out 20 {ret_valid_o squash_o}
       vy_out 17 rd_valid_o
     }
@@ -250,7 +253,7 @@ if {$whole_block} {
     vy_cnp_seq {
       vy_in 33 {ret_i v2c_edge_i}
       vy_in 60 ret_valid_i
-      vy_in 67 v2c_valid_i
+      vy_in 60 v2c_valid_i
       # Controls of the ECN loops, passed on by vy_cnp_lane_pipe to the ECNs
       vy_out 67 {bwd_first_o bwd_valid_o fwd_from_v2c_o fwd_valid_o}
       vy_out 33 {in_coef_o v2c_waddr_next_o}
