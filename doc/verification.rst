@@ -169,26 +169,9 @@ which cannot be blocks because the testbench and ``vy_rrc`` reach into them
 (``u_rrc.expired``, ``u_req_fifo.position``). A hierarchical build also runs Verilator
 once for every block and parameter set, and compiles each block's files apart.
 
-The whole ``.ci/run``, from a clean clone with an empty home folder on the 8-core
-machine with no other work, with ``ccache`` and clang 19 already installed and the
-compiler cache empty, passed in 45.4 minutes of wall time and 271 minutes of CPU time
-(259.3 user, 11.6 system). Its four test suites took 693 s on coverage builds, the
-longest proof (``vy_rrc``) 486 s, and ``make mutants`` 1,348 s for the 60 drawn
-mutants of both blocks and the 7 probes, at a peak of 5.6 GiB. Both of its time
-targets are missed (see the known issues of the README).
-
-With the cached mutant builds and the ``-O0`` check-node builds, ``.ci/run`` was run
-from a clean clone with an empty home folder and an empty compiler cache (``env -i
-PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME TERM=dumb TMPDIR=/tmp /usr/bin/time
--v .ci/run``) on the 8-core machine. The gate-level cases ran beside it for its first
-8 minutes and a 2-core layout of 3,700 cells throughout. A
-first try on a machine shared with two layouts and a synthesis, at a load of 20 to 40,
-failed when the two check-node builds, then at ``-O1``, ran past their 900 s
-time-out. The second run passed in 30.8 minutes of wall time
-and 184.5 minutes of CPU time (175.6 user, 8.9 system). Its four test suites passed
-349 tests in 710 s on coverage builds, the longest proof (``vy_rrc``) took 310 s, and
-``make mutants`` killed all 67 rows in 660 s at a peak of 2.9 GiB. The wall-time target
-is met and the CPU target of about 150 minutes is missed.
+The wall and CPU time of the last ``.ci/run``, from a clean clone with an empty home
+folder and an empty compiler cache, are given once, in the measured results of the
+README.
 
 Test plan
 ---------
@@ -787,8 +770,8 @@ under the target after the exclusions is marked ``BELOW TARGET``. The report als
 lists the largest runs of uncovered lines and the uncovered branch arms of each unit.
 ``make coverage`` fails when the report cannot be produced, when a unit or a section
 is missing, when a waiver matches no point, when a suite fails on the coverage build,
-or when a cover point of the test plan was not hit. With ``COVERAGE_FLAGS=--strict``
-it also fails on a figure under the target.
+when a cover point of the test plan was not hit, or when a unit, either block or the
+whole RTL is under 90 % of its lines or branches after the exclusions.
 
 The CI run on the final RTL, over the whole suite with the job-flow and race cases,
 gave these figures in ``make coverage`` (without and with the waivers):

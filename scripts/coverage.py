@@ -12,6 +12,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 COVER_FILES = ("dv/tb/vy_cover.sv", "dv/tb/vy_cover_ecn.sv")
+BLOCKS = ("vy_nbldpc", "vy_track")
 # Arms of if and case statements; the arms of ?: are left out
 BRANCH_KINDS = {("branch", "if"), ("branch", "else"), ("line", "case")}
 TARGET = 90.0
@@ -132,9 +133,6 @@ def main():
                         help="jobs of each suite, default one per core within the free memory")
     parser.add_argument("--known-fail", action="append", default=[], metavar="NAME")
     parser.add_argument("--report-only", action="store_true", help="report on the data of the last run")
-    parser.add_argument("--strict", action="store_true", help="fail on a figure under the target")
-    parser.add_argument("--known-miss", action="append", default=[], metavar="NAME",
-                        help="cover point listed as a known gap, reported but not failed")
     parser.add_argument("--blocks", type=int, default=5, help="uncovered blocks listed per unit")
     args = parser.parse_args()
     sys.path.insert(0, str(ROOT / "dv"))
@@ -188,12 +186,20 @@ def main():
     # Every unit folder must carry points, the packages only when they have logic
     required = {path.parent.name for path in ROOT.glob("rtl/*/*.sv")} - {"pkg"}
     units = sorted(required | {path.split("/")[1] for path, _ in line_count})
-    stats = {unit: defaultdict(int) for unit in units + ["all"]}
+    stats = {name: defaultdict(int) for name in units + list(BLOCKS) + ["all"]}
+
+    # A file shared by both blocks counts in each of them
+    members = defaultdict(set)
+    for block in BLOCKS:
+        for entry in (ROOT / "rtl" / f"{block}.f").read_text().split():
+            if entry.endswith(".sv"):
+                members[f"rtl/{entry}"].add(block)
+
     uncovered = defaultdict(list)
     for (path, line), count in line_count.items():
         unit = path.split("/")[1]
         excluded = waived(waivers, path, {line})
-        for name in (unit, "all"):
+        for name in (unit, *sorted(members[path]), "all"):
             if name not in stats:
                 continue
             stats[name]["lines"] += 1
@@ -209,7 +215,7 @@ def main():
         excluded = waived(waivers, path, {line} | span(lines))
         if count == 0 and not excluded:
             missed_arms[unit].append(f"{path}:{line} {kind}")
-        for name in (unit, "all"):
+        for name in (unit, *sorted(members[path]), "all"):
             if name not in stats:
                 continue
             stats[name]["branches"] += 1
@@ -221,12 +227,12 @@ def main():
     out = []
     out.append(f"Coverage of rtl/ over {files} data files, target {TARGET:.0f} % of lines and branches")
     out.append("")
-    out.append(f"{'unit':8}  {'lines':>17}  {'lines, waived out':>17}  {'branches':>17}  "
+    out.append(f"{'unit':9}  {'lines':>17}  {'lines, waived out':>17}  {'branches':>17}  "
                f"{'branches, waived out':>20}")
     below = []
-    for name in units + ["all"]:
+    for name in units + list(BLOCKS) + ["all"]:
         row = stats[name]
-        if name in required and row["lines"] == 0:
+        if name in list(required) + list(BLOCKS) and row["lines"] == 0:
             problems.append(f"no line points for {name}")
         if name == "all" and row["branches"] == 0:
             problems.append("no branch points")
@@ -238,7 +244,7 @@ def main():
         note = f"  BELOW TARGET ({', '.join(marks)})" if marks else ""
         if marks:
             below.append(name)
-        out.append(f"{name:8}  {figure(row['lines_hit'], row['lines']):>17}  "
+        out.append(f"{name:9}  {figure(row['lines_hit'], row['lines']):>17}  "
                    f"{figure(row['lines_kept_hit'], row['lines_kept']):>17}  "
                    f"{figure(row['branches_hit'], row['branches']):>17}  "
                    f"{figure(row['branches_kept_hit'], row['branches_kept']):>20}{note}")
@@ -279,21 +285,13 @@ def main():
     out.append("Test-plan cover points")
     if not covers:
         problems.append("no test-plan cover points in the coverage data")
-    missed = [name for name, count in sorted(covers.items())
-              if count == 0 and name not in args.known_miss]
+    missed = [name for name, count in sorted(covers.items()) if count == 0]
     for name, count in sorted(covers.items()):
-        note = ""
-        if count == 0:
-            note = "  NOT HIT (known gap)" if name in args.known_miss else "  NOT HIT"
-        elif name in args.known_miss:
-            note = "  (listed as a known gap)"
+        note = "  NOT HIT" if count == 0 else ""
         out.append(f"  {name:36} {count:>10}{note}")
-    for name in args.known_miss:
-        if name not in covers:
-            problems.append(f"known gap {name} names no cover point")
     if missed:
         problems.append(f"{len(missed)} cover points not hit: {' '.join(missed)}")
-    if args.strict and below:
+    if below:
         problems.append(f"below target: {' '.join(below)}")
 
     out.append("")

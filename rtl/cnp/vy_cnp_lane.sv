@@ -11,7 +11,7 @@ module vy_cnp_lane
   parameter int unsigned OutStages = 9
 ) (
   input logic clk_i,
-  // verilator lint_off SYNCASYNCNET // rst_ni also disables the assertions, that use is not a flop
+  // verilator lint_off SYNCASYNCNET // the submodules clear flops and disable assertions with rst_ni
   input logic rst_ni,
   // verilator lint_on SYNCASYNCNET
 

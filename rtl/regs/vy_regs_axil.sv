@@ -44,7 +44,7 @@ module vy_regs_axil
 
   `include "vy_assert.svh"
 
-  // verilator lint_off SYNCASYNCNET  // rst_ni also disables the assertions, that use is not a flop
+  // verilator lint_off SYNCASYNCNET  // rst_ni also holds the readies low and disables assertions
 
   // Write channel
   logic                  aw_pend_q;

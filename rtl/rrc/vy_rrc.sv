@@ -59,7 +59,7 @@ module vy_rrc
 
   `include "vy_assert.svh"
 
-  // verilator lint_off SYNCASYNCNET  // rst_ni also disables the assertions, that use is not a flop
+  // verilator lint_off SYNCASYNCNET  // rst_ni also holds rd_rsp_ready_o low and disables assertions
 
   localparam int unsigned TimerW = 32;
   localparam int unsigned LiveW = TagW + 1;

@@ -61,7 +61,7 @@ module vy_track_regs
 
   `include "vy_assert.svh"
 
-  // verilator lint_off SYNCASYNCNET  // rst_ni also disables the assertions, that use is not a flop
+  // verilator lint_off SYNCASYNCNET  // rst_ni also holds the readies low and disables assertions
 
   typedef logic [AxilAw-1:0] reg_addr_t;
 

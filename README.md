@@ -66,7 +66,8 @@ fails on any latch, loop, undriven or multiply driven net. `make test` runs the
 models' own tests, the check-node testbench, the top-level testbench against the
 Python model and the tracker's testbench against the tracker model, with the suites
 and the cases of each in parallel on one shared Verilator build per testbench. `make coverage` reports line and branch coverage per unit and the
-test plan's cover points. With `COVERAGE=1`, `make test` runs both testbenches on
+test plan's cover points, and fails on a unit, a block or the whole RTL under 90 % of
+its lines or branches after the listed exclusions, or on a cover point not hit. With `COVERAGE=1`, `make test` runs both testbenches on
 coverage builds and `make coverage` reports on that run, and without it `make
 coverage` runs the testbenches itself. `make formal` runs every SymbiYosys proof in `dv/formal`.
 `make mutants` applies each deliberate test mutant of `dv/mutants` to a copy of the
