@@ -362,17 +362,14 @@ the fitted valley that replaced it (see the known issues).
   after the mark, as the Interface document says, but no port shows that cycle, because the
   next read can only complete after the conversion has read the strobe-count memory.
   Only the case of a page that waits for the core is checked (`race_abort_queued`).
-- `.ci/run` misses its CPU target. On 8 cores it took 30.8 minutes of wall time, about
-  the half hour asked, but 184.5 minutes of CPU time against about 150, so a 2-core
-  machine would need at least 92 minutes, inside CI's 120 but with little margin, and
-  no 2-core run has been tried. The four test suites on coverage builds take most of it
-  (11.8 minutes of wall time on 8 jobs). Mutant builds now reuse the unchanged build
-  through the compiler cache (`make mutants` fell from 22.5 to 11.0 minutes), and
-  building the lanes and `vy_sel6of16` as separate Verilator blocks was measured and
-  rejected, because it made a build of `tb_top` cost 444 s of CPU against 236 s. A
-  probe that adds a register still misses the cache on most files. The suite time-outs
-  (900 s for a check-node build, 1,200 s for the model suite) were reached on this
-  machine under a load of 20 to 40 from other runs.
+- `.ci/run` is above its wall-time target on the shared machine, and within its CPU
+  target (see its row in the measured results). No 2-core run has been tried. The four
+  test suites on coverage builds take about half of the run. Building the lanes and
+  `vy_sel6of16` as separate Verilator blocks was measured and rejected, because it made
+  a build of `tb_top` cost 444 s of CPU against 236 s. A mutant probe that adds a
+  register still misses the compiler cache on most files. The suite time-outs (900 s
+  for a check-node build, 1,200 s for the model suite) were reached on this machine
+  under a load of 20 to 40 from other runs.
 - The reset check of the top netlist replaces the 16 + 16 lane netlists by stand-ins
   that drive X on every output, because the whole netlist would need about 17 GB in
   Icarus. A pass holds for the full netlist, because a stand-in is never more known
