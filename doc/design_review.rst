@@ -165,8 +165,9 @@ reviewed with the same method. Rows 17 to 20 changed the block.
 Sign-off changes
 ----------------
 
-Two changes to the way the decoder is laid out came from its layouts rather than from
-a reading of the plan. They change no port, cycle or result of the design.
+These changes to the way the decoder is laid out and timed came from its layouts and
+their review rather than from a reading of the plan. They change no port, cycle or
+result of the design.
 
 ===  ============================================  ========  ============================================  ==============================
 #    failing case                                  severity  fix                                           test or run
@@ -188,6 +189,19 @@ S2   vy_cnp_lane (46,636 cells) needs more than    medium    The lane's own logi
                                                              (14,567 cells, covering all 48) and one       vy_cnp_lane_pipe"
                                                              pipe (2,952 cells and 4 macros). The lane's
                                                              ports and latency are unchanged.
+S3   Two units that pass alone join into a path    high      The two sides of every net between units add  make pnr of every unit; make
+     of up to 1.6 periods, because each kept only            up to the period, split along the longest     synth
+     20 % of the period at its ports, and the 5 %            chain of combinational paths through units,
+     minimum input delay left 118 ps between                 with minimum delays of 0 on both sides.
+     units whose hold nobody checked. make synth             rst_ni is timed at every flop of a layout
+     timed those paths before placement at one               with 50 %. make synth times hold at the fast
+     corner and passed at any slack.                         corner and fails on negative slack.
+S4   The own logic of vy_cnp and vy_vnp, whose     medium    It is vy_cnp_seq and vy_vnp_seq, each laid    make pnr PNR_UNITS="vy_cnp_seq
+     nets reach all 16 lanes, was synthesized but            out alone and driving every lane input on     vy_vnp_seq"; make test-cnp;
+     never placed or timed with parasitics.                  one output per lane. The AND of the end       top-level suite
+                                                             decision's valid and emit bits moved from
+                                                             the vy_synd shell into vy_synd_dec, so no
+                                                             cell is outside a layout unit.
 ===  ============================================  ========  ============================================  ==============================
 
 Tracker review
