@@ -52,6 +52,10 @@ endif
 # take 85 um of the 280 um around this one.
 ifeq ($(DESIGN_NAME),vy_cnp_lane_pipe)
 export CORE_UTILIZATION = 35
+
+# Its outputs missed hold at BC by 21.2 ps with the stock repair, on a tree of 147 to
+# 193 ps, so the repair gets the margin of vy_synd_out
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # The sequencer of vy_cnp drives a copy of every lane input per lane, so it has 934
