@@ -35,6 +35,11 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The hold repairs before routing work on estimated wires, and the routed parasitics
+# took 8 to 21 ps of hold slack at BC in vy_sched, vy_synd_out, both sequencers,
+# vy_cnp_lane_pipe and vy_ecn, so every unit repairs to a margin of 20 ps
+export HOLD_SLACK_MARGIN = 20
+
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION = 50
@@ -52,10 +57,6 @@ endif
 # take 85 um of the 280 um around this one.
 ifeq ($(DESIGN_NAME),vy_cnp_lane_pipe)
 export CORE_UTILIZATION = 35
-
-# Its outputs missed hold at BC by 21.2 ps with the stock repair, on a tree of 147 to
-# 193 ps, so the repair gets the margin of vy_synd_out
-export HOLD_SLACK_MARGIN = 20
 endif
 
 # The sequencer of vy_cnp drives a copy of every lane input per lane, so it has 934
@@ -66,14 +67,6 @@ ifeq ($(DESIGN_NAME),vy_cnp_seq)
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 32 32
 export CORE_AREA = 2 2 30 30
-export HOLD_SLACK_MARGIN = 20
-endif
-
-# Both sequencers have trees of 120 to 150 ps, and with the stock repair their flop
-# outputs missed hold at BC by 11 to 16 ps after routing, as in vy_synd_out, so they
-# get its margin as well
-ifeq ($(DESIGN_NAME),vy_vnp_seq)
-export HOLD_SLACK_MARGIN = 20
 endif
 
 # Padding did not clear the M2 end-of-line keep-out of vy_sched. Its markers sat on
@@ -110,12 +103,6 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export GPL_ROUTABILITY_DRIVEN = 1
 
 override export DONT_USE_CELLS = $(VY_PIN_ACCESS_DONT_USE)
-
-# Without AO221 and AO32 the unit routes clean, but a flop feeding a data pin of a
-# column-table macro missed hold by 2.1 ps at BC after routing, against the macro's
-# 50 ps hold time. The repairs before routing saw it as met on estimated wires, so
-# they are given a margin for the routed parasitics.
-export HOLD_SLACK_MARGIN = 20
 endif
 
 # The read rotator (lane words of the posterior and channel list) has more ports
@@ -171,11 +158,6 @@ ifeq ($(DESIGN_NAME),vy_synd_out)
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 32 32
 export CORE_AREA = 2 2 30 30
-
-# Its own tree is only about 60 ps at BC, and the hold repair left +3.7 ps on
-# estimated wires that routing took to -8.0 ps at pkt_done_o, so the repair gets the
-# same margin as in vy_sched
-export HOLD_SLACK_MARGIN = 20
 endif
 
 # With their halos the eight register-file macros of vy_synd_dec would cover 60 %
