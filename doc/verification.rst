@@ -1319,6 +1319,14 @@ memory is that of the largest step:
 3. ``tb_top`` on the rewritten top netlist, with the two libraries in place of the lane
    netlists, so each lane is verilated and compiled once for its 16 instances.
 
+The wrapper that ``--lib-create`` writes lets every output of a library follow every
+input through its combinational update. The two lanes feed each other (``c2v_o`` into
+``c2v_new_i``, ``v2c_o`` into ``v2c_i``), so Verilator sees a loop, and when it breaks
+the loop on the wrapper's call counter the start of the simulation never settles.
+Every lane output leaves a flop, so the runner builds ``tb_top`` on a copy of each
+wrapper whose outputs come from the clocked update alone, and the copy stops the run
+with an error if a combinational update ever moves an output between clock edges.
+
 ``dv/gate/netlist.vlt`` keeps every synthesized submodule of the top a module of its
 own (``no_inline``), so no module grows to the 540,000 cells of the whole top. DFG
 optimizations are off (``-fno-dfg``) and the generated C++ is compiled at ``-O0``,

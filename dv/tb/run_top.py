@@ -5,6 +5,7 @@ import argparse
 import heapq
 import json
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -45,6 +46,16 @@ GATE_FLAGS = ["-DVY_GATE", "-fno-dfg", GATE_CONFIG, "-F", "dv/tb/tb_gate.f"]
 GATE_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 LANE_FLAGS = ["--cc", "--build", "-O3", "--x-assign", "unique", "--x-initial", "unique",
               "--timescale", "1ns/1ps", "-Wno-fatal", "-fno-dfg"]
+
+# The wrapper that --lib-create writes makes every lane output follow every lane input
+# through the library's combinational update. The two lanes feed each other (c2v_o into
+# c2v_new_i, v2c_o into v2c_i), so Verilator sees a loop and may break it on the
+# wrapper's call counter, which changes on every call, and the settle region then never
+# converges. Every lane output leaves a flop, so we take the outputs from the clocked
+# update alone and check at each edge that no combinational update has moved them.
+LANE_SELECT = re.compile(r"^( *)// Select between combinatorial and sequential results\n"
+                         r"\1always_comb begin\n.*?\n\1end\n", re.M | re.S)
+LANE_CLOCKED = re.compile(r"^( *)// Evaluate clock edges\n\1always @\(.*?\) begin\n", re.M)
 
 
 def lower_priority():
@@ -116,6 +127,38 @@ def log_tail(output):
     return " | ".join(line for line in output.splitlines()[-5:] if line.strip())
 
 
+def clocked_wrapper(folder, lane):
+    """Writes the lane wrapper with outputs from the clocked update only, or an error text."""
+    text = (folder / f"{lane}.sv").read_text()
+    select = LANE_SELECT.search(text)
+    clocked = LANE_CLOCKED.search(text)
+    outputs = re.findall(r"^ *(\w+) = \1_seq__V;$", select.group(0), re.M) if select else []
+    if not outputs or clocked is None or "time last_seq_seqnum__V;" not in text:
+        return None, f"unexpected layout of {lane}.sv from --lib-create"
+
+    indent = select.group(1)
+    lines = [f"{indent}always_comb begin"]
+    lines += [f"{indent}    {name} = {name}_seq__V;" for name in outputs]
+    lines.append(f"{indent}end")
+    combo = ", ".join(f"{name}_combo__V" for name in outputs)
+    seq = ", ".join(f"{name}_seq__V" for name in outputs)
+    inner = clocked.group(1) + "    "
+    check = [
+        f"{inner}if (clocked__V && last_combo_seqnum__V > last_seq_seqnum__V &&",
+        f"{inner}    {{{combo}}} != {{{seq}}}) begin",
+        f'{inner}    $error("%m: lane output changed without a clock edge");',
+        f"{inner}end",
+        f"{inner}clocked__V <= 1'b1;",
+    ]
+    text = (text[:clocked.end()] + "\n".join(check) + "\n" + text[clocked.end():select.start()] +
+            "\n".join(lines) + "\n" + text[select.end():])
+    text = text.replace("time last_seq_seqnum__V;",
+                        "time last_seq_seqnum__V;\n    bit clocked__V = 1'b0;", 1)
+    out = folder / f"{lane}_clocked.sv"
+    out.write_text(text)
+    return out, ""
+
+
 def build_gate(build_dir, args):
     """Builds each lane as a library, then the testbench on the top netlist, one step at a time."""
     files, error = gate_files(args.netlist, args.cell_models)
@@ -130,7 +173,7 @@ def build_gate(build_dir, args):
         flags = [*LANE_FLAGS, *GATE_MAKEFLAGS, "--lib-create", lane, "--top-module", lane,
                  *models, str(netlists[lane])]
         steps.append((lane, flags, obj / lane))
-    lanes = [str(obj / lane / name) for lane in LANES for name in (f"{lane}.sv", f"lib{lane}.a")]
+    lanes = [str(obj / lane / name) for lane in LANES for name in (f"{lane}_clocked.sv", f"lib{lane}.a")]
     flags = [*BASE_FLAGS, *GATE_FLAGS, *GATE_MAKEFLAGS, *models, top, *lanes]
     steps.append(("tb_top", flags, obj / "tb_top"))
 
@@ -155,6 +198,10 @@ def build_gate(build_dir, args):
         if code != 0:
             reason = "timed out" if code is None else f"exit {code}"
             return None, f"build of {name} {reason}: {log_tail(output)}"
+        if name in LANES:
+            wrapper, error = clocked_wrapper(folder, name)
+            if wrapper is None:
+                return None, f"build of {name}: {error}"
         times.append(f"{name} {seconds:.0f} s")
     unstamped = stamp.write([folder for _, _, folder in steps], obj)
     return binary, built_text(f"built in {time.monotonic() - start:.0f} s ({', '.join(times)})",
