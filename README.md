@@ -92,12 +92,17 @@ More targets run outside CI. `make synth` synthesizes the whole design (or one m
 named by `SYNTH_TOP`) with the OpenROAD flow's Yosys step on ASAP7, with the RAM
 wrappers mapped to the platform's register-file and RAM macros. The whole design is
 synthesized as three parts in parallel, `vy_cnp_lane` and `vy_vnp_lane` once each and
-the top with the lanes as black boxes, and the linked netlist is timed at 425 MHz at
-the slow corner. `make pnr` runs the stock OpenROAD flow to a routed layout for each
-unit in `PNR_UNITS` from the one `syn/config.mk` and `syn/constraint.sdc`, and checks
-routing, router DRC and setup and hold slack at the WC and BC corners. The ports of a
-unit are timed against a virtual clock that arrives with the design's clock tree,
-and those of `vy_nbldpc` and `vy_track` against the clock port. It also prints each
+the top with the lanes as black boxes, and the linked netlist is timed at 425 MHz,
+setup at the slow corner and hold at the fast corner. It fails on negative slack of
+either. `make pnr` runs the stock OpenROAD flow to a routed layout for each unit in
+`PNR_UNITS` from the one `syn/config.mk` and `syn/constraint.sdc`, and checks routing,
+router DRC, setup and hold slack and the recovery and removal of `rst_ni` at the WC
+and BC corners. The ports of `vy_nbldpc` and `vy_track`, and the ports of a unit that
+are ports of the block, meet the board with 30 % of the period each way. Every other
+unit port has a budget in `syn/constraint.sdc`, timed against a virtual clock that
+arrives with the design's clock tree, and the two sides of each net between units add
+up to the period: 50 % each, or a share of the period for each unit along a chain of
+combinational paths through several units. It also prints each
 layout's cells, die area, the hold buffers the flow inserted, the clock tree latency
 from the CTS report, flow run time and the peak memory of its largest step, the
 worst path of any check that misses and the router's violations by type and layer.
@@ -116,9 +121,10 @@ tracking-quality study.
 ## Measured results
 
 The figures of `make lint`, `elab`, `test`, `coverage`, `formal` and `mutants` below
-come from one `.ci/run` on the RTL of this release. After that run only the stimulus
-of the tracker case `offset_clamp`, the layout settings of `vy_sched` and the
-documents changed, and `offset_clamp` passed alone.
+come from one `.ci/run` on the RTL of this release. After that run only the
+gate-level build of `dv/tb/run_top.py` (the lane wrappers, which `make test` does not
+use), the layout settings and the documents changed. `make synth` and `make gate` ran
+on the same RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -132,31 +138,31 @@ documents changed, and `offset_clamp` passed alone.
 | jobs live at once | 32 | 32 (`flow_grosbeak`) | `make test` |
 | profiles loaded at run time | up to 4 | 4, in the job-flow cases | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2, 2,000 codewords per point | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
-| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 452 of 452: 307 model tests (166 of the decoder's model, 141 of the tracker's), 18 check-node tests, 93 top-level cases and 34 tracker cases, with no known failure | `make test` |
+| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 469 of 469: 322 model tests (181 of the decoder's model, 141 of the tracker's), 18 check-node tests, 95 top-level cases and 34 tracker cases, with no known failure | `make test` |
 | reset in mid-traffic, and an access on every port in the first cycle after it | pass | pass (`jobs_reset`, `flow_linnet`) | `make test` |
-| Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 19 in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
+| Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 24 `lint_off` lines in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
 | unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
-| line and branch coverage of the RTL | 90 % each, every exclusion with a reason | lines 98.6 % (98.7 % with the listed waivers, each with its reason), branches 96.7 % (97.4 %), both blocks together; the decoder's units 94.9 to 100 % of lines, the tracker 95.8 % of lines and 92.8 % of branches | `make coverage` |
+| line and branch coverage of the RTL | 90 % each, every exclusion with a reason | lines 98.6 % (98.7 % with the listed waivers, each with its reason), branches 96.7 % (97.4 %), both blocks together; the decoder 99.4 % of lines and 98.1 % of branches, its units 94.9 to 100 % of lines and 93.6 to 100 % of branches, the tracker 95.9 % and 93.0 %. `make coverage` fails under 90 % in any unit or block | `make coverage` |
 | test-plan cover points hit | all | 34 of 34 of the decoder and 28 of 28 of the tracker | `make coverage` |
-| formal proofs, bounded ones with their depth | pass | 10 of 10 pass in the CI run: 7 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out`, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_rrc`) in 196 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
+| formal proofs, bounded ones with their depth | pass | 10 of 10 pass in the CI run: 7 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out` with the run of status-only beats, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_rrc`) in 157 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
 | deliberate test mutants killed | 30 per block, half in control logic, at most 2 waived | 30 of 30 of the decoder (15 control, 15 datapath) and 30 of 30 of the tracker (15 control, 15 datapath), none waived | `make mutants` |
 | checker probes at the input port caught by the check they name | all | 7 of 7 | `make mutants` |
-| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 15.0 minutes (898 s) for the 60 drawn mutants and the 7 probes, with five builds at once and a peak of 2.9 GiB, within the `.ci/run` below | `make mutants` |
+| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 19.8 minutes (1,185 s) for the 60 drawn mutants and the 7 probes, with five builds at once and a peak of 2.9 GiB, within the `.ci/run` below | `make mutants` |
 | CPU time of the coverage build of `tb_top` | none | 676 s with clang at `-O1`, against 2,044 s with GCC at `-Os` (Verilator's default) and the same simulation speed, on 8 cores of the shared machine at a load of 15 to 40 | `make test` |
 | CPU time of one top-level mutant build | none | 34 s for m25 after the unchanged build filled the compiler cache (35 of its 39 compiler calls served from the cache), against 236 s for a whole build in eight groups with loops unrolled, on the shared machine | `make mutants` |
 | `make formal` on 8 cores | none | 9.4 minutes (563 s) wall and 1,212 s of CPU time (1,188 s user, 24 s system) for the 7 proofs, on the shared machine at a load of 20 to 40 | `make formal` |
-| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | 40.8 minutes (2,449 s) of wall time and 146.0 minutes of CPU time (137.5 user, 8.5 system) on 8 cores, beside two layouts and the gate-level runs, so the wall time is above the target there. No 2-core run has been tried | `.ci/run` |
-| lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 20.1 minutes (1,208 s) in the `.ci/run` above, on coverage builds beside two layouts | `make lint elab test` |
-| size of the RTL | 7,000 to 9,500 lines, a guide only | 9,133 lines of SystemVerilog in `rtl/` outside `rtl/track` (`wc -l rtl/*/*.sv rtl/*/*.svh`), and 2,544 in the tracker's `rtl/track` | none |
+| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | 41.1 minutes (2,467 s) of wall time and 117.0 minutes of CPU time (110.2 user, 6.8 system) on 8 cores, beside two layouts and the gate-level runs, so the wall time is above the target there. No 2-core run has been tried | `.ci/run` |
+| lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 17.1 minutes (1,027 s) in the `.ci/run` above, on coverage builds beside two layouts | `make lint elab test` |
+| size of the RTL | 7,000 to 9,500 lines, a guide only | 9,413 lines of SystemVerilog in `rtl/` outside `rtl/track`, and 2,544 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 14,127 to 14,613 in the lanes (8,409 to 8,853 without the selector), and 14,567 for `vy_ecn` synthesized alone as its layout unit | `make synth` |
-| cells of the whole design | 0.7 to 1 million | 1,322,902 cells, 279,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took about 26 minutes beside two layouts | `make synth` |
+| cells of the whole design | 0.7 to 1 million | 1,324,316 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 14.5 minutes beside two layouts | `make synth` |
 | macros | about 280 register files and 32 RAMs | 305 `fakeregfile_128x64` (177 in the top, 4 in each lane) and 32 `fakeram_256x64` | `make synth` |
-| setup slack of the synthesized design at 425 MHz, slow corner, before placement | at least 0 | +352.5 ps (TNS 0), hold +54.8 ps; worst path from the read-response port `rd_rsp_i` through `vy_rrc` to the long-page flag of `vy_ingest_strobe` | `make synth` |
+| slack of the synthesized design at 425 MHz before placement, setup at the slow corner and hold at the fast corner | at least 0 | setup +352.5 ps (TNS 0), worst path from the read-response port `rd_rsp_i` through `vy_rrc` to the long-page flag of `vy_ingest_strobe`; hold +1.4 ps (TNS 0) | `make synth` |
 | synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass | `make gate-reset-top` |
 | the same with X on every data input while its valid is low | pass | pass | `make gate-reset-top` |
 | each lane netlist alone leaves reset from X with its macro enables, buffer addresses and valids known | pass | pass for `vy_cnp_lane` and `vy_vnp_lane` | `make gate-reset-cnp`, `make gate-reset-vnp` |
-| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (built in 484 s beside two layouts, simulated in 86 s) | `make gate-smoke` |
-| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 171 s and 165 s. `make gate` took 15.4 minutes in all | `make gate-soft` |
+| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (simulated in 59 s) | `make gate-smoke` |
+| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 131 s and 129 s | `make gate-soft` |
 | `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized | `make gate-smoke` |
 | `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 18,482 cells and 4 macros on 7,116 um2, 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
 | `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 8,243 cells and 5 macros on 4,602 um2, 0 unrouted nets, 0 router DRC violations, setup +952.1 ps (WC) and +1,177.3 ps (BC), hold +21.1 ps (WC) and +5.1 ps (BC), 35 minutes, 3.1 GiB | `make pnr PNR_UNITS=vy_regs` |
@@ -268,7 +274,7 @@ the fitted valley that replaced it (see the known issues).
 
 ## Known issues
 
-- The design is 1,322,902 cells in `make synth` against the planned 0.7 to 1 million.
+- The design is 1,324,316 cells in `make synth` against the planned 0.7 to 1 million.
   The 16 `vy_cnp_lane` instances take 745,040 (about 43,600 in their three ECNs with
   their selectors and 2,981 in the lane's own logic and buffer wrappers each), the 16
   `vy_vnp_lane` about 270,700 and `vy_ingest` about 122,000, of which 95,104 are its
@@ -288,22 +294,21 @@ the fitted valley that replaced it (see the known issues).
   and `vy_ecn`, `vy_rrc`, `vy_mem_pipe`, both rotators and `vy_synd_prod` have not been
   run to the end. `vy_vnp_lane`, `vy_regs`, all of `vy_ingest`, `vy_synd_dec` and
   `vy_synd_acc` routed clean under the earlier SDC.
-- A unit laid out alone times its ports against the virtual clock `clk_ports` of
-  `syn/constraint.sdc`, whose source latency of 155 ps stands for the design's clock
-  tree, and the two whole blocks time theirs against the clock port. The CTS reports
-  put the tree of a unit 204 to 359 ps after the port at WC (`vy_mem_bank` 204 to 211,
-  `vy_sched` 287 to 359), and the routed timing about 100 to 160 ps after it at BC. One
-  latency cannot match both corners, so it sits between them. The WC figure alone
-  (225 ps) left an output of `vy_mem_bank` launched on the faster BC tree 14.3 ps short
-  of hold. Nor does one latency match every unit. The small units have short trees of
-  their own, so their outputs reach the port before the port clock's 155 ps:
-  `vy_cnp_lane_pipe` missed hold by 20.4 ps at BC, where the flow's hold repair did not
-  act, and `vy_synd_out` by 8.3 ps at WC with the repair at its buffer limit. A latency
-  taken from each unit's own tree, or a tree built to the design's latency, would fit
-  these units, and neither was tried. The layouts of `vy_vnp_lane`, `vy_regs`,
-  `vy_sel6of16`, `vy_ingest_llr`, `vy_ingest_strobe`, `vy_synd_dec` and `vy_synd_acc`
-  ran under the earlier SDC, which timed every port against the clock port, and were
-  not run again.
+- The port budgets of the layout units in `syn/constraint.sdc` add up across every net
+  between two units, but they rest on things that only a layout of the whole decoder
+  would check, and none has been run. They leave nothing for the wires between units
+  at the top. The ports of a unit that are ports of the block are timed against the
+  unit's own clock port, so the clock tree from the block's port to the unit counts as
+  zero there. The reset distribution at the top must reach every unit no later than
+  20 % of the period after the clock tree does. The virtual clock of the unit
+  ports has one source latency, 155 ps, between the trees of the units at WC and at
+  BC, so a unit whose own tree is shorter launches its outputs before the edge its
+  neighbours assume (`vy_cnp_lane_pipe` below). The chains of combinational paths
+  through several units were traced once from the RTL and the top's connections, and
+  must be traced again whenever a unit gains a path from an input to an output. The
+  longest, an abort request from `vy_regs` through `vy_rrc`, `vy_sched`, `vy_vnp_seq`
+  and `vy_cnp_seq` to `vy_cnp_lane_pipe`, leaves about a sixth of the period to each
+  unit, and only a register in the RTL would shorten it.
 - `vy_rrc` missed place and route twice before its FIFOs changed. At the flow's 50 %
   utilization the router still had 6,911 violations in its second pass when the
   out-of-memory killer stopped it at 11.3 GB. At 30 % utilization and a placement
@@ -329,9 +334,6 @@ the fitted valley that replaced it (see the known issues).
   edges). The same list is not applied to the whole design in `make synth`, so the
   synthesized netlist and these two layouts use slightly different cells. The list
   repeats the platform's own entries and must follow them if the platform changes.
-- A unit placed alone keeps 20 % of the period on each side of its ports, not the 30 %
-  of the whole design, because with 30 % the combinational port-to-port paths of
-  `vy_rrc` (`cfg_i` to `event_o`) failed by 155.7 ps.
 - The selector proof (`sel/sel6of16_full`) does not finish at 16 candidates within ten
   minutes with any solver or value width tried, so it is listed in `FORMAL_KNOWN_FAIL`
   and left out of `make formal`. The selector contract is proved at 7 candidates, and
@@ -354,6 +356,17 @@ the fitted valley that replaced it (see the known issues).
 - The Interface document does not say whether a request whose queued cycle falls in
   the end cycle of its job is queued. The job-flow model treats it as queued, and no
   case shows the difference.
+- The run of status-only beats that holds a decode's end decision is checked through
+  the port: a decision one cycle off shows only in its first payload beat, which the
+  output register may hold back, and in the status-only beats placed around it. The
+  top-level assertions `a_status_only_first` and `a_held_end_taken` check the run
+  itself in every case. The bound of one decode packet ahead of a status-only beat is
+  checked in the flow cases and the two `status_only_backpressure` cases, and the
+  32-load limit of the run only in the model tests and the proof of `vy_synd_out`,
+  because no top-level case keeps beats joining a run until it reaches 32 loads.
+- The job-flow model ends a job BAD_PROFILE only when its page names a slot that the
+  setup never committed, so a profile rewritten during traffic is covered by the
+  `jobs_*` and `race_*` cases alone.
 - The exact cycles of status-only beats and read requests are checked on every beat
   and request of the `flow_*` cases, which go through the job-flow checker. The
   `jobs_*` and `race_*` cases leave no port trace for it, so `race_irq_packet`,
@@ -407,10 +420,14 @@ the fitted valley that replaced it (see the known issues).
   -112 or below (or 111 or above) at step 2 is never moved again. The Tracker
   interface leaves it to firmware to keep its limits and table writes inside that
   range, and the lookup is unchanged.
-- The tracker has not been laid out to the end. Its one run (see the results) shows
-  a clock tree that reaches the 50 macros about 240 ps later than the flops that
-  write them, which leaves over a thousand hold endpoints for the repair after global
-  routing. The clock tree settings for the macros were not tried.
+- The tracker has not been laid out to the end, so the release of its reset is timed
+  nowhere after placement. Its first run (see the results) shows a clock tree that
+  reaches the 50 macros about 240 ps later than the flops that write them, which
+  leaves over a thousand hold endpoints for the repair after global routing. A second
+  run on the same settings built the same tree, inserted 6,922 hold buffers at CTS and
+  still had -308 ps of hold (TNS -145 ns) after 100 passes of the repair after global
+  routing, and was stopped there, so it gives no figure either. The clock tree
+  settings for the macros were not tried.
 - No tracker input is driven to X, because Verilator gives an explicit X one value for
   the whole run, so the cases drive a fresh random value on every idle payload and
   unused bit instead, and X spreading through the RTL is checked only on the netlist
