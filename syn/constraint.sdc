@@ -127,8 +127,10 @@ if {$whole_block} {
   # every flop. The reset distribution between the block's port and the units is a
   # tree balanced with the clock's, so it reaches a unit with clk_ports and up to 20 %
   # of the period later. With the board's 30 % that leaves rst_ni 50 %, and the
-  # board's 5 % is its minimum.
-  vy_in 50 rst_ni 5
+  # board's 5 % is its minimum. vy_mem_bank, which holds only memories, has no reset.
+  if {[llength [get_ports -quiet rst_ni]] > 0} {
+    vy_in 50 rst_ni 5
+  }
 
   # Feed-through chains. A combinational path from an input to an output of one unit
   # joins the nets on either side into one path of one cycle, and the period is split
