@@ -101,6 +101,10 @@ def main(build, design):
     # Slack per corner and check
     slacks = {}
     paths = {}
+    async_flops = re.search(r"^VY_ASYNC_FLOPS (\d+)$", text, re.M)
+    if not async_flops:
+        fail(f"no VY_ASYNC_FLOPS line in {sta}")
+    no_async = int(async_flops.group(1)) == 0
     for block in re.split(r"^VY_CORNER ", text, flags=re.M)[1:]:
         head, _, body = block.partition("\n")
         corner, check = head.split()
@@ -112,6 +116,9 @@ def main(build, design):
             groups = [(group, value) for group, value in groups if group == "asynchronous"]
         else:
             groups = [(group, value) for group, value in groups if group != "asynchronous"]
+        if not groups and no_async and check in ("recovery", "removal") \
+                and "No paths found." in table:
+            continue
         if not groups:
             fail(f"no slack for {check} at {corner} in {sta}")
         slacks[(corner, check)] = min(float(value) for _, value in groups)
@@ -119,7 +126,7 @@ def main(build, design):
             paths[(corner, check)] = rest.partition("\n")[2].strip()
     for corner in ("WC", "BC"):
         for check in ("setup", "hold", "recovery", "removal"):
-            if (corner, check) not in slacks:
+            if (corner, check) not in slacks and not (no_async and check in ("recovery", "removal")):
                 fail(f"no {check} slack at {corner} in {sta}")
     unrouted = re.search(r"^VY_UNROUTED (\d+)$", text, re.M)
     instances = re.search(r"^VY_CELLS (\d+)$", text, re.M)
@@ -147,6 +154,8 @@ def main(build, design):
           f"{late:.1f} ps at the worst skew pair")
     for (corner, check), value in sorted(slacks.items()):
         print(f"{design}: worst {check} slack at {corner} {value:.1f} ps")
+    if no_async:
+        print(f"{design}: no flop with an asynchronous clear, so no recovery or removal check")
     hours, rest = divmod(round(run_time), 3600)
     print(f"{design}: flow run time {hours}:{rest // 60:02d}:{rest % 60:02d}, "
           f"peak memory of a step {peak_kb / 2**20:.1f} GiB"

@@ -44,3 +44,12 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts "VY_UNROUTED $unrouted"
 puts "VY_CELLS [llength [[ord::get_db_block] getInsts]]"
+
+# A unit without a flop that clears asynchronously has no recovery or removal path
+set async_flops 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[string match "DFFASR*" [[$inst getMaster] getName]]} {
+    incr async_flops
+  }
+}
+puts "VY_ASYNC_FLOPS $async_flops"
