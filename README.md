@@ -164,24 +164,26 @@ on the same RTL.
 | smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (simulated in 59 s) | `make gate-smoke` |
 | a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 131 s and 129 s | `make gate-soft` |
 | `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized | `make gate-smoke` |
-| `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 18,482 cells and 4 macros on 7,116 um2, 0 unrouted nets, 0 router DRC violations, setup +1,250.6 ps (WC) and +1,440.1 ps (BC), hold +43.0 ps (WC) and +2.3 ps (BC) | `make pnr PNR_UNITS=vy_vnp_lane` |
-| `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 8,243 cells and 5 macros on 4,602 um2, 0 unrouted nets, 0 router DRC violations, setup +952.1 ps (WC) and +1,177.3 ps (BC), hold +21.1 ps (WC) and +5.1 ps (BC), 35 minutes, 3.1 GiB | `make pnr PNR_UNITS=vy_regs` |
-| `vy_sel6of16` (the lane selector of `vy_ingest`, `W` = 6) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 6,245 cells on 1,702 um2, 0 unrouted nets, 0 router DRC violations, setup +1,332.4 ps (WC) and +1,600.9 ps (BC), hold +39.8 ps (WC) and +51.1 ps (BC), 29 minutes, 7.1 GiB | `make pnr PNR_UNITS=vy_sel6of16` |
-| `vy_ingest_llr` (the LLR conversion of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 25,319 cells on 6,193 um2 at 53 % utilization, 0 unrouted nets, 0 router DRC violations, setup +1,235.1 ps (WC) and +1,610.0 ps (BC), hold +38.1 ps (WC) and +60.9 ps (BC), 2 hours 7 minutes beside other runs, 6.4 GiB | `make pnr PNR_UNITS=vy_ingest_llr` |
-| `vy_ingest_strobe` (strobe collection, strobe-count memory and conversion control of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 6,189 cells and 6 macros on 7,667 um2 at 32 % utilization, 0 unrouted nets, 0 router DRC violations, setup +616.2 ps (WC) and +1,063.2 ps (BC), hold +48.7 ps (WC) and +12.8 ps (BC), 12 minutes, 5.0 GiB. The first attempt at 50 % utilization stopped in macro placement, which found no tiling for the six macros | `make pnr PNR_UNITS=vy_ingest_strobe` |
-| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not passed. The second run on the RTL with the distance-based request FIFO, at 40 % utilization with cell padding, placed 30,995 cells on a 100.3 um square die, routed globally at 17.9 % of the tracks without overflow, and had setup -14.1 ps at WC after global routing on the port-to-port path from `cfg_i` to `job_release_prof_o`. We stopped it 10 % into the first pass of detailed routing at 4.8 GB, when the machine ran short of memory. The release of a tag now tests the registered job state, which takes that path away; a third run on that RTL was stopped in global placement for the CI run. The two earlier misses are in the known issues. It has not been laid out under the port clock of `syn/constraint.sdc` (see below), because the two layout slots went to the units ahead of it | `make pnr PNR_UNITS=vy_rrc` |
-| `vy_ecn` (one ECN of the check-node lane, with its selector) placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run to the end. A first run without the cell restriction below placed 14,567 cells at 50 % utilization and had 7,725 router violations after the first pass of detailed routing (3,570 of them end-of-line keep-out on M2) and 1,721 after the second. We stopped it in the third pass to give its layout slot to `vy_track`, so it gives no figure. `syn/config.mk` now leaves AO221 and AO32 out of it, as for `vy_sched`, and that configuration has not been run | `make pnr PNR_UNITS=vy_ecn` |
-| `vy_cnp_lane_pipe` (the lane's own logic: entry multiply, delay lines, buffer controls and macros, exit divide) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in its first attempt: 4,542 cells and 4 macros on 5,095 um2 at 37 % utilization, 0 unrouted nets, 0 router DRC violations, 5 hold buffers, setup +950.5 ps (WC) and +1,208.6 ps (BC), hold +55.8 ps (WC) and -20.4 ps (BC), clock tree 147 to 197 ps at WC, 10 minutes, 3.2 GiB. The miss is at the outputs `c2v_o`, launched at BC on a tree of 76 ps, so they reach the port 134.6 ps after the clock edge against the port clock's 155 ps. The flow's hold repair found only 3 and 2 endpoints after CTS and after global routing, so it does not act on these BC misses. No second attempt was run | `make pnr PNR_UNITS=vy_cnp_lane_pipe` |
-| `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | 3,610 cells and 11 macros on a 109.1 um square die at 36 % utilization, 0 unrouted nets, 0 router DRC violations, no hold buffer, setup +1,236.1 ps (WC) and +1,550.6 ps (BC), hold +91.8 ps (WC) and +52.1 ps (BC), clock tree 204 to 211 ps at WC, 19 minutes beside other runs, 4.5 GiB, with the port clock at 155 ps. A first run with it at 225 ps, the WC insertion alone, missed hold at BC by 14.3 ps on the output `ch_rdata_o`, launched on the faster BC tree | `make pnr PNR_UNITS=vy_mem_bank` |
-| `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 21,411 cells and 14 macros on a 129.4 um square die at 41 % utilization with cell padding, 0 unrouted nets, 0 router DRC violations, 114 hold buffers, setup +524.1 ps (WC) and +1,146.5 ps (BC), hold +66.4 ps (WC) and +12.5 ps (BC), clock tree 287 to 359 ps at WC, 36 minutes, 8.9 GiB, with AO221 and AO32 left out and a hold margin of 20 ps. A diagnostic run that stopped detailed routing after two passes kept the router's report: 5,803 violations after the first pass (2,865 end-of-line keep-out on M2) and 697 after the second, with the keep-out markers on AO221 (42 %), AO32 (15 %), AND3, AO21 and OA211 cells, 68 % of them in the band between the two macro rows and 6 at macro edges. The first attempt without those two cells routed clean (4,231 violations after the first pass, 414 after the second, 0 at the end) and missed hold at BC by 2.1 ps on a path from a flop of `u_commit` to a data pin of the column-table macro, which the second attempt repairs with the margin. The two earlier attempts, at 51.6 % and 41.4 % utilization with all cells, left about 2,900 end-of-line keep-out violations on M2 after the first pass and did not finish | `make pnr PNR_UNITS=vy_sched` |
-| `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | not run under the port clock: a run started after `vy_sched` was stopped at once to give the slot to the second attempt of `vy_sched`. Under the earlier constraints the first attempt missed hold at clock tree synthesis (-150.9 ps after 6,315 hold buffers at the flow's limit), and the second, with a hold repair of its own that inserted 18,316 hold buffers, did not finish | `make pnr PNR_UNITS=vy_mem_pipe` |
-| `vy_rotate_write` (`vy_rotate` at `Width` 112, `Reverse` 1, the write rotator) on a 120 um square die | routed, no DRC, no negative slack at WC and BC | not run under the port clock, for the same reason as `vy_mem_pipe`. Under the earlier constraints it needed 12,665 hold buffers and did not finish | `make pnr PNR_UNITS=vy_rotate_write` |
-| `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run to the end | `make pnr PNR_UNITS=vy_rotate` |
-| `vy_synd_out` placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | routed clean under the earlier SDC before its status-only buffer grew to two entries (1,583 cells on 1,024 um2, setup +1,109.4 ps and +1,274.7 ps, hold +27.5 ps and +48.3 ps at WC and BC). On the final RTL under the port clock the flow stopped at clock tree synthesis: the hold repair reached its buffer limit with 331 buffers and left -8.3 ps at WC on the outputs `m_axis_tdata_o`, because this small unit's own tree launches them well before the port clock's 155 ps | `make pnr PNR_UNITS=vy_synd_out` |
-| `vy_synd_dec` placed and routed alone at 35 % utilization | routed, no DRC, no negative slack at WC and BC | 9,976 cells and 8 macros on a 96.9 um square die at 38 % utilization, 0 unrouted nets, 0 router DRC violations, setup +1,050.4 ps (WC) and +1,248.2 ps (BC), hold +26.5 ps (WC) and +12.9 ps (BC), 1 hour beside other runs, 4.2 GiB | `make pnr PNR_UNITS=vy_synd_dec` |
-| `vy_synd_acc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | 25,224 cells on 6,625 um2 at 57 % utilization, 0 unrouted nets, 0 router DRC violations, setup +1,230.2 ps (WC) and +1,551.5 ps (BC), hold +39.2 ps (WC) and +41.7 ps (BC), 1 hour 44 minutes beside other runs, 7.0 GiB | `make pnr PNR_UNITS=vy_synd_acc` |
-| `vy_synd_prod` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run (19,821 cells in `make synth SYNTH_TOP=vy_synd_prod`), because the layout slots went to the units above | `make pnr PNR_UNITS=vy_synd_prod` |
-| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed. Routed clean with no negative slack under the port clock: `vy_mem_bank` and `vy_sched`. Routed clean under the earlier SDC and not run again: `vy_vnp_lane`, `vy_regs`, `vy_sel6of16`, `vy_ingest_llr`, `vy_ingest_strobe`, `vy_synd_dec` and `vy_synd_acc`. Missed hold under the port clock in one attempt each: `vy_cnp_lane_pipe` (-20.4 ps at BC) and `vy_synd_out` (-8.3 ps at WC at CTS). Not run to the end: `vy_ecn`, `vy_rrc`, `vy_mem_pipe`, `vy_rotate`, `vy_rotate_write` and `vy_synd_prod` | `make pnr` |
+| `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 18,989 cells and 4 macros on 7,087 um2, 0 unrouted nets, 0 router DRC violations, 1,102 hold buffers, setup +71.5 ps (WC) and +213.4 ps (BC), hold +69.7 ps (WC) and +13.5 ps (BC), recovery of `rst_ni` +1,165.2 and +1,111.2 ps, removal +72.8 and +155.6 ps, clock tree 239.2 to 364.3 ps at WC, 37 minutes, 6.2 GiB | `make pnr PNR_UNITS=vy_vnp_lane` |
+| `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. A run was started and stopped in synthesis at the end of the working time. Under the earlier constraints it routed clean with no negative slack (8,243 cells) | `make pnr PNR_UNITS=vy_regs` |
+| `vy_sel6of16` (the lane selector of `vy_ingest`, `W` = 6) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 6,430 cells on 1,702 um2, 0 unrouted nets, 0 router DRC violations, 86 hold buffers, setup +564.7 ps (WC) and +779.5 ps (BC), hold +76.4 ps (WC) and +8.0 ps (BC), clock tree 143.2 to 167.4 ps at WC, 10 minutes, 2.8 GiB. It has no flop with an asynchronous clear, so no recovery or removal check | `make pnr PNR_UNITS=vy_sel6of16` |
+| `vy_ingest_llr` (the LLR conversion of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. Under the earlier constraints it routed clean with no negative slack (25,319 cells) | `make pnr PNR_UNITS=vy_ingest_llr` |
+| `vy_ingest_strobe` (strobe collection, strobe-count memory and conversion control of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.1 ps: 6,325 cells and 6 macros on 7,667 um2 at 32 % utilization, 0 unrouted nets, 0 router DRC violations, 484 hold buffers, setup +19.3 ps (WC) and +245.4 ps (BC), hold +58.2 ps (WC) and -3.1 ps (BC), recovery of `rst_ni` +999.5 and +1,018.3 ps, removal +121.9 and +185.3 ps, clock tree 177.1 to 227.2 ps at WC, 9 minutes, 3.7 GiB. The miss is at the output `chw_valid_o`, launched straight from a flop on a BC tree of 95 ps, so it changes 151.9 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by the same 3.1 ps there | `make pnr PNR_UNITS=vy_ingest_strobe` |
+| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. A run was started and stopped at the end of the working time. It has never been laid out to the end, and the two misses under earlier constraints are in the known issues | `make pnr PNR_UNITS=vy_rrc` |
+| `vy_ecn` (one ECN of the check-node lane, with its selector) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 14,967 cells on a 3,946 um2 die at 50 % utilization, 0 unrouted nets, 0 router DRC violations, 118 hold buffers, setup +286.7 ps (WC) and +484.9 ps (BC), hold +46.3 ps (WC) and +2.1 ps (BC), recovery of `rst_ni` +1,158.8 and +1,100.3 ps, removal +108.8 and +172.9 ps, clock tree 155.7 to 193.7 ps at WC, 35 minutes, 7.3 GiB, with AO221 and AO32 left out. The first attempt, with the stock hold repair, routed clean as well and missed hold at BC by 18.2 ps | `make pnr PNR_UNITS=vy_ecn` |
+| `vy_cnp_lane_pipe` (the lane's own logic: entry multiply, delay lines, buffer controls and macros, exit divide) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.9 ps at best: 4,827 cells and 4 macros on 5,095 um2, 0 unrouted nets, 0 router DRC violations, 157 hold buffers, setup +180.7 ps (WC) and +222.9 ps (BC), hold +40.3 ps (WC) and -3.9 ps (BC), recovery of `rst_ni` +1,009.9 and +1,033.5 ps, removal +135.6 and +194.4 ps, clock tree 147.1 to 193.4 ps at WC, 11 minutes, 3.1 GiB. The miss is at the output `fwd_ecn_b_o`, launched straight from a flop on a BC tree of 84 ps, so it changes 151.1 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by 21.2 ps | `make pnr PNR_UNITS=vy_cnp_lane_pipe` |
+| `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed in its one attempt under the unit budgets: the flow stopped at clock tree synthesis, where the hold repair reached its buffer limit with 720 buffers and left -99.8 ps (TNS -20.5 ns) at 440 endpoints, the data pins of the macros fed straight from the input ports. With a minimum input delay of 0 the inputs change at the port clock's 155 ps, ahead of the macros' WC tree and their 50 ps hold time. No second attempt was run. Under the earlier constraints, with a 5 % minimum, it routed clean with no negative slack (3,610 cells) | `make pnr PNR_UNITS=vy_mem_bank` |
+| `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. A run was started and stopped at the end of the working time. Under the earlier constraints it routed clean with no negative slack on its second attempt (21,411 cells) | `make pnr PNR_UNITS=vy_sched` |
+| `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out to the end | `make pnr PNR_UNITS=vy_mem_pipe` |
+| `vy_rotate_write` (`vy_rotate` at `Width` 112, `Reverse` 1, the write rotator) on a 120 um square die | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out to the end | `make pnr PNR_UNITS=vy_rotate_write` |
+| `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out to the end | `make pnr PNR_UNITS=vy_rotate` |
+| `vy_synd_out` placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 1,794 cells on 1,024 um2, 0 unrouted nets, 0 router DRC violations, 44 hold buffers, setup +212.9 ps (WC) and +328.4 ps (BC), hold +58.5 ps (WC) and +8.4 ps (BC), recovery of `rst_ni` +1,081.9 and +1,059.2 ps, removal +168.8 and +214.7 ps, clock tree 118.7 to 129.9 ps at WC, 4 minutes, 1.7 GiB. The first attempt, with the stock hold repair, missed hold at BC by 8.0 ps at `pkt_done_o` | `make pnr PNR_UNITS=vy_synd_out` |
+| `vy_synd_dec` placed and routed alone at 35 % utilization | routed, no DRC, no negative slack at WC and BC | pass: 8,801 cells and 8 macros on 9,355 um2, 0 unrouted nets, 0 router DRC violations, 161 hold buffers, setup +86.4 ps (WC) and +207.7 ps (BC), hold +22.6 ps (WC) and +10.1 ps (BC), recovery of `rst_ni` +1,019.1 and +1,043.3 ps, removal +108.1 and +166.8 ps, clock tree 165.1 to 256.9 ps at WC, 18 minutes, 4.5 GiB | `make pnr PNR_UNITS=vy_synd_dec` |
+| `vy_synd_acc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. Under the earlier constraints it routed clean with no negative slack (25,224 cells) | `make pnr PNR_UNITS=vy_synd_acc` |
+| `vy_synd_prod` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out (19,821 cells in `make synth SYNTH_TOP=vy_synd_prod`) | `make pnr PNR_UNITS=vy_synd_prod` |
+| `vy_vnp_seq` (the delay lines of `vy_vnp` and its lane controls) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 3,481 cells on a 1,006 um2 die, 0 unrouted nets, 0 router DRC violations, 192 hold buffers, setup +135.2 ps (WC) and +189.3 ps (BC), hold +40.6 ps (WC) and +10.8 ps (BC), recovery of `rst_ni` +1,113.6 and +1,072.3 ps, removal +144.1 and +207.7 ps, clock tree 130.5 to 146.9 ps at WC, 5 minutes, 2.0 GiB. The first attempt, with the stock hold repair, missed hold at BC by 11.5 ps at a flop output | `make pnr PNR_UNITS=vy_vnp_seq` |
+| `vy_cnp_seq` (the sequencer of `vy_cnp` and its lane controls) placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 2,656 cells on 1,024 um2, 0 unrouted nets, 0 router DRC violations, 71 hold buffers, setup +37.9 ps (WC) and +308.6 ps (BC), hold +57.1 ps (WC) and +5.5 ps (BC), recovery of `rst_ni` +925.9 and +983.1 ps, removal +168.8 and +212.1 ps, clock tree 118.4 to 130.8 ps at WC, 5 minutes, 1.9 GiB. The first attempt missed setup at WC by 73.5 ps from `v2c_valid_i` to the exit coefficient, with the net split 67/33, and hold at BC by 16.0 ps. The split is now 60/40 | `make pnr PNR_UNITS=vy_cnp_seq` |
+| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed. Under the unit budgets of `syn/constraint.sdc`, `vy_synd_out`, `vy_cnp_seq`, `vy_vnp_seq`, `vy_ecn`, `vy_vnp_lane`, `vy_sel6of16` and `vy_synd_dec` route clean with no negative slack at WC and BC. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC at a flop output, by 3.9 and 3.1 ps, after two attempts each. `vy_mem_bank` stopped at clock tree synthesis on hold at its macro inputs in its one attempt. Not laid out under these budgets: `vy_regs`, `vy_sched`, `vy_rrc`, `vy_ingest_llr`, `vy_mem_pipe`, both rotators, `vy_synd_acc` and `vy_synd_prod` | `make pnr` |
 
 The design is larger than planned. The whole design was synthesized on its final
 RTL, and on that netlist the smoke case, a step-2 read on the default profile and soft
@@ -264,7 +266,7 @@ decoder's. The tracker's cases are in `dv/tests/cases/track`.
 | tracking-quality run | none | 9 of 18 targets missed, 62.8 s on 3 jobs | `make track-quality` |
 | netlist leaves reset from X with every control output known, through the reset sweep and the first access on every port | pass | pass, 2,089 cycles through the sweep and 137 cycles of accesses after it, 0 errors | `make gate-track-reset` |
 | a tracker case on the synthesized netlist | pass | `full_load_lookups` passes against the model, 6,300 cycles | `make gate-track-smoke` |
-| `vy_track` placed and routed whole, with the board-facing port constraints | routed, no DRC, no negative slack at WC and BC | not run to the end. The only run, at 30 % utilization, was stopped in the hold repair after global routing to give its slot to smaller units before the end of the working time, so it gives no figure. Its clock tree reached the main-table macros 597 ps after the port and the pipe's flops 351 ps after it (243 ps of skew), the repair after CTS inserted 6,922 hold buffers at 2,478 endpoints, and after global routing 1,227 endpoints still missed hold by up to 352.9 ps (TNS -186.3 ns), at the data pins of the table macros and the address pins of the lookup copy | `make pnr PNR_UNITS=vy_track` |
+| `vy_track` placed and routed whole, with the board-facing port constraints | routed, no DRC, no negative slack at WC and BC | not run to the end. Both runs, at 30 % utilization, were stopped in the hold repair after global routing, so they give no figure. The second, on the same settings, built the same clock tree and was stopped at -308 ps of hold (TNS -145 ns) after 100 passes of that repair. In the first, its clock tree reached the main-table macros 597 ps after the port and the pipe's flops 351 ps after it (243 ps of skew), the repair after CTS inserted 6,922 hold buffers at 2,478 endpoints, and after global routing 1,227 endpoints still missed hold by up to 352.9 ps (TNS -186.3 ns), at the data pins of the table macros and the address pins of the lookup copy | `make pnr PNR_UNITS=vy_track` |
 
 The tracker meets its budgets of clock, cells, tables and lookup rate, every case
 passes, and its netlist passes both gate-level checks. Its layout was not run to the
@@ -289,11 +291,17 @@ the fitted valley that replaced it (see the known issues).
   its lane and its sequencer `vy_vnp_seq`, `vy_ingest` by its lane selector and its two
   submodules, `vy_mem` by one bank, `vy_mem_pipe` and its two rotators, and `vy_synd`
   by its four submodules, so every cell of the design belongs to some layout unit.
-  Under the port clock below `vy_mem_bank` and `vy_sched` route clean with
-  no negative slack, `vy_cnp_lane_pipe` and `vy_synd_out` miss hold at their outputs,
-  and `vy_ecn`, `vy_rrc`, `vy_mem_pipe`, both rotators and `vy_synd_prod` have not been
-  run to the end. `vy_vnp_lane`, `vy_regs`, all of `vy_ingest`, `vy_synd_dec` and
-  `vy_synd_acc` routed clean under the earlier SDC.
+  Under the unit budgets of `syn/constraint.sdc` `vy_synd_out`, `vy_cnp_seq`,
+  `vy_vnp_seq`, `vy_ecn`, `vy_vnp_lane`, `vy_sel6of16` and `vy_synd_dec` route clean
+  with no negative slack. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC
+  by 3.9 and 3.1 ps after two attempts each, at outputs launched straight from a flop
+  on a tree shorter than the port clock's 155 ps. `vy_mem_bank` stopped at clock tree
+  synthesis in its one attempt, with -99.8 ps of hold left at the macro data pins that
+  its inputs feed directly and the repair at its buffer limit. `vy_regs`,
+  `vy_sched`, `vy_rrc`, `vy_ingest_llr`, `vy_mem_pipe`, both rotators, `vy_synd_acc`
+  and `vy_synd_prod` were not laid out under these budgets, for want of layout time,
+  and `vy_rrc`, `vy_mem_pipe`, both rotators and `vy_synd_prod` have never been laid
+  out to the end.
 - The port budgets of the layout units in `syn/constraint.sdc` add up across every net
   between two units, but they rest on things that only a layout of the whole decoder
   would check, and none has been run. They leave nothing for the wires between units
@@ -303,7 +311,9 @@ the fitted valley that replaced it (see the known issues).
   20 % of the period after the clock tree does. The virtual clock of the unit
   ports has one source latency, 155 ps, between the trees of the units at WC and at
   BC, so a unit whose own tree is shorter launches its outputs before the edge its
-  neighbours assume (`vy_cnp_lane_pipe` below). The chains of combinational paths
+  neighbours assume (`vy_cnp_lane_pipe` below), and with a minimum input delay of 0
+  an input that feeds a macro directly must be held by the unit's own repair, which ran
+  out of buffers in `vy_mem_bank`. The chains of combinational paths
   through several units were traced once from the RTL and the top's connections, and
   must be traced again whenever a unit gains a path from an input to an output. The
   longest, an abort request from `vy_regs` through `vy_rrc`, `vy_sched`, `vy_vnp_seq`
