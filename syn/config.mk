@@ -86,10 +86,17 @@ endif
 
 # Units of vy_mem and vy_sched laid out on their own
 
+# The units of vy_mem feed macro data pins (vy_mem_bank) or flops (vy_mem_pipe and the
+# rotators) straight from their inputs on up to several thousand bits, so their hold
+# repairs may insert more buffers than the stock limit (syn/hold_buffers.tcl)
+VY_HOLD_BUFFERS := $(VY_ROOT)/syn/hold_buffers.tcl
+
 # A memory bank is almost all macro area, so its core leaves room for the channels
 # between its eleven macros and their halos
 ifeq ($(DESIGN_NAME),vy_mem_bank)
 export CORE_UTILIZATION = 35
+export PRE_CTS_TCL          = $(VY_HOLD_BUFFERS)
+export PRE_GLOBAL_ROUTE_TCL = $(VY_HOLD_BUFFERS)
 endif
 
 # vy_sched at the 50 % default placed its cells at about 55 % density all over the
@@ -112,6 +119,8 @@ export VERILOG_TOP_PARAMS = Width 166 Reverse 0
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 160 160
 export CORE_AREA = 5 5 155 155
+export PRE_CTS_TCL          = $(VY_HOLD_BUFFERS)
+export PRE_GLOBAL_ROUTE_TCL = $(VY_HOLD_BUFFERS)
 endif
 
 # The strobe side of vy_ingest is mostly its six strobe-count macros, which the macro
@@ -141,6 +150,8 @@ export VERILOG_TOP_PARAMS = Width 112 Reverse 1
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 120 120
 export CORE_AREA = 5 5 115 115
+export PRE_CTS_TCL          = $(VY_HOLD_BUFFERS)
+export PRE_GLOBAL_ROUTE_TCL = $(VY_HOLD_BUFFERS)
 endif
 
 # vy_mem_pipe has about 4,000 ports, mostly the C2V lists in and out of its delay
@@ -149,6 +160,8 @@ ifeq ($(DESIGN_NICKNAME),vy_mem_pipe)
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 130 130
 export CORE_AREA = 5 5 125 125
+export PRE_CTS_TCL          = $(VY_HOLD_BUFFERS)
+export PRE_GLOBAL_ROUTE_TCL = $(VY_HOLD_BUFFERS)
 endif
 
 # Submodules of vy_synd laid out on their own
