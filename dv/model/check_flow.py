@@ -53,6 +53,7 @@ def main():
                f"decisions={model.checked_decisions} bounded={model.checked_bounds} "
                f"presented={model.checked_requests} dropped={model.checked_drops} "
                f"errors={len(model.errors)}")
+    summary += f" limited_runs={len(model.limited_runs)}"
     print(("PASS " if not model.errors else "FAIL ") + summary)
     return 0 if not model.errors else 1
 

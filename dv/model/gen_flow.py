@@ -94,6 +94,7 @@ class FlowCase:
             snr = float(snrs[int(self.rng.integers(len(snrs)))])
             job = dict(index=n, tag=tags[n], slot=slot, last_step=last_step, snr_db=snr, pages={},
                        decodes={})
+            job.update(self.spec.get("tag_overrides", {}).get(str(tags[n]), {}))
             job.update(self.spec.get("overrides", {}).get(str(n), {}))
             self.jobs.append(job)
 
@@ -259,6 +260,7 @@ class FlowCase:
             reset_epoch=(self.spec.get("reset") or {}).get("epoch"),
             expect_live=self.spec.get("expect_live", 0),
             status_only_tags=self.spec.get("status_only_tags", []),
+            **{key: self.spec[key] for key in ["expect_limited_runs"] if key in self.spec},
             slots={str(s): p.name for s, p in self.profiles.items()},
             offsets={str(s): list(o) for s, o in self.offsets.items()},
             gamma=list(self.gamma),

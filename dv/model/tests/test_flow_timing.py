@@ -172,6 +172,32 @@ def test_run_ends_after_32_loads():
     assert decided == H + 33
 
 
+def limited_runs(ends, natural=H + 1):
+    limited = []
+    place_output(ends, [(104, H), (natural, 900)], IDLE, limited)
+    return limited
+
+
+def test_run_ended_by_the_limit_is_reported():
+    assert limited_runs([150] * 40) == [H]
+    assert limited_runs([150] * 33) == [H]
+    # The 32nd load falls in H + 32, so a beat must be queued in H + 33
+    assert limited_runs([150] * 32 + [H + 29]) == [H]
+    assert limited_runs([150] * 32 + [H + 30]) == []
+
+
+def test_run_that_empties_its_queue_is_not_reported():
+    assert limited_runs([150] * 32) == []
+    assert limited_runs([150] * 31) == []
+    assert limited_runs([]) == []
+
+
+def test_run_without_a_held_decision_is_not_reported():
+    # B ends on its own only after the 32nd load, so the limit does not hold it
+    assert limited_runs([150] * 40, natural=H + 33) == [H]
+    assert limited_runs([150] * 40, natural=H + 34) == []
+
+
 # Read requests
 
 def queue(entries, presented=(), era_end=NEVER):
@@ -291,6 +317,15 @@ def judge_output(model):
     model.check_decisions()
     model.check_status_bound()
     return decided
+
+
+@pytest.mark.parametrize("reached", [0, 1, 2])
+def test_case_fails_short_of_its_limited_runs(model, reached):
+    model.cfg["expect_limited_runs"] = 2
+    model.limited_runs = [H] * reached
+    model.errors = []
+    model.check_limited_runs()
+    assert bool(model.errors) == (reached < 2)
 
 
 @pytest.mark.parametrize("shift", [-1, 0, 1])

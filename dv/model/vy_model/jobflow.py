@@ -189,6 +189,7 @@ class FlowModel:
         self.checked_decisions = 0
         self.checked_bounds = 0
         self.status_loads = {}
+        self.limited_runs = []
         self.decode_packets = []
         self.checked_requests = 0
         self.checked_drops = 0
@@ -553,6 +554,7 @@ class FlowModel:
         self.check_decisions()
         self.check_request_timing()
         self.occupancy()
+        self.check_limited_runs()
 
     def marks_for(self, job, after):
         """Cycles from after on in which an abort mark is set on the job. A mark set in
@@ -684,13 +686,15 @@ class FlowModel:
         decisions by (job, step) for the next replay."""
         busy = busy_spans((p.presented, p.accepted) for p in self.packets if p.presented is not None)
         self.status_loads, decided = {}, {}
+        self.limited_runs = []
         eras = {job.era for job in self.jobs} | {d["era"] for d in self.decode_packets}
         for era in sorted(eras):
             beats = self.status_only_jobs(era)
             packets = sorted((d for d in self.decode_packets if d["era"] == era),
                              key=lambda d: d["natural"])
             loads, ys = place_output([job.end_window[0] for job in beats],
-                                     [(d["natural"], d["handshake"]) for d in packets], busy)
+                                     [(d["natural"], d["handshake"]) for d in packets], busy,
+                                     self.limited_runs)
             self.status_loads.update((id(job), load) for job, load in zip(beats, loads))
             decided.update((d["key"], y) for d, y in zip(packets, ys))
         return decided
@@ -1365,6 +1369,13 @@ class FlowModel:
                 queued = max(queued, cancelled[id(last)])
         return queued if queued <= entry["ended"] else NEVER
 
+    def check_limited_runs(self):
+        """A case that aims at the load limit of the run must reach it."""
+        want = self.cfg.get("expect_limited_runs")
+        if want and len(self.limited_runs) < want:
+            self.error(f"{len(self.limited_runs)} runs of status-only beats ended at the limit of "
+                       f"{RUN_LOADS} loads, the case needs {want}")
+
     def occupancy(self):
         """Most jobs live at once, and most requests queued and not yet sent."""
         live = [(j.created, 1) for j in self.jobs] + [(j.end, -1) for j in self.jobs if j.end < NEVER]
@@ -1443,14 +1454,16 @@ def status_load(end, before, busy, pending):
         load = max(held) + 1
 
 
-def place_output(ends, decisions, busy):
+def place_output(ends, decisions, busy, limited=None):
     """Load cycles of status-only beats and end decisions of decode packets. ends holds
     the cycles in which the jobs of the beats end, in queue order, and decisions holds
     (natural, handshake) of every decode packet in decision order: the cycle of its end
     decision on a free buffer and the cycle in which its status beat is accepted. A beat
     is queued from E + 4 to its load. From the cycle after a handshake, no decision is
     taken as long as a beat is queued in every cycle and fewer than RUN_LOADS were
-    loaded since. Returns (loads, decisions)."""
+    loaded since. Returns (loads, decisions). A list given as limited gets the handshake
+    of every run that the load limit ended, with a beat still queued and the next
+    decision held by the run."""
     loads, decided, pending = [], [], []
     before = after = None
     k = 0
@@ -1472,6 +1485,9 @@ def place_output(ends, decisions, busy):
             while k < len(ends) and run_loads < RUN_LOADS and ends[k] + STATUS_LOAD <= free:
                 free = load_next()
                 run_loads += 1
+            if (limited is not None and run_loads >= RUN_LOADS and k < len(ends)
+                    and ends[k] + STATUS_LOAD <= free and natural <= free):
+                limited.append(after)
         y = max(natural, free)
         while k < len(ends) and status_load(ends[k], before, busy, pending) < y:
             load_next()
