@@ -98,9 +98,10 @@ class FlowCase:
             job.update(self.spec.get("overrides", {}).get(str(n), {}))
             self.jobs.append(job)
 
-        # A job that names a slot without a profile gets a default codeword and no decode
+        # A job that names a slot without a profile, or whose step-0 page is cut short,
+        # gets a default codeword and no decode
         for job in self.jobs:
-            if job["slot"] not in self.profiles:
+            if job["slot"] not in self.profiles or "first_beats" in job:
                 rng = np.random.default_rng([self.seed, 12, job["index"]])
                 encoder = Encoder(load_profile("default"))
                 code = encoder.encode(encoder.random_payload(rng, 1))[0]
@@ -108,7 +109,7 @@ class FlowCase:
                 pages, _ = channel.TlcChannel(job["snr_db"]).read(voltage, self.offsets[0])
                 job["pages"][0] = [self.page(p) for p in pages]
         for slot in sorted(self.profiles):
-            mine = [j for j in self.jobs if j["slot"] == slot]
+            mine = [j for j in self.jobs if j["slot"] == slot and "first_beats" not in j]
             if not mine:
                 continue
             profile = self.profiles[slot]
@@ -237,7 +238,8 @@ class FlowCase:
             pages = [-1] * 11
             for step, listed in job["pages"].items():
                 pages[FIRST_PAGE[step]:FIRST_PAGE[step] + len(listed)] = listed
-            plan.append(f"JOB {job['tag']} {job['slot']} {job['last_step']} " + " ".join(map(str, pages)))
+            short = f" {job['first_beats']}" if "first_beats" in job else ""
+            plan.append(f"JOB {job['tag']} {job['slot']} {job['last_step']} " + " ".join(map(str, pages)) + short)
         plan += self.actions()
         timing = [t.line(s) for s, t in self.timing.items()]
         files = {

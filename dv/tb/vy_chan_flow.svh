@@ -169,15 +169,17 @@ function automatic void flow_junk();
   s_axis_tlast_o = rnd(rng_flow) % 2 == 1;
 endfunction
 
-// One page, abandoned when a reset comes in the middle of it
-task automatic flow_send_page(int page, page_hdr_t header, int job, output bit done);
+// One page, abandoned when a reset comes in the middle of it. A page cut short
+// carries TLAST on its last beat.
+task automatic flow_send_page(int page, page_hdr_t header, int job, output bit done,
+                              input int count = BeatsPerPage);
   int resets = flow_resets;
   bit accepted;
   note($sformatf(
        "P %0d %0d %0d %0d %0d %0d", cycle, job, header.tag, header.step, header.strobe, header.epoch
        ));
   done = 1'b1;
-  for (int b = 0; b < BeatsPerPage; b++) begin
+  for (int b = 0; b < count; b++) begin
     if (percent("beat_gap_percent")) begin
       repeat (rnd_range(
           rng_flow, 1, 3
@@ -189,7 +191,7 @@ task automatic flow_send_page(int page, page_hdr_t header, int job, output bit d
     end
     s_axis_tvalid_o = 1'b1;
     s_axis_tdata_o  = beats[page*BeatsPerPage+b];
-    s_axis_tlast_o  = b == BeatsPerPage - 1;
+    s_axis_tlast_o  = b == count - 1;
     s_axis_tuser_o  = header;
     do begin
       #1ps;
@@ -259,7 +261,8 @@ task automatic flow_arrive();
   flow_next_job++;
   step0_sent_by_tag[tag]++;
   flow_job_of_tag[tag] = job;
-  flow_send_page(jobs[job].pages[0], flow_header(job, 0, 0, epoch), job, done);
+  flow_send_page(jobs[job].pages[0], flow_header(job, 0, 0, epoch), job, done,
+                 jobs[job].first_beats);
   if (percent("arrival_long_percent"))
     flow_next_arrival = cycle + longint'(rnd_range(rng_flow, 1, get_knob("arrival_long_max", 1)));
   else flow_next_arrival = cycle + longint'(rnd_range(rng_flow, 0, get_knob("arrival_gap_max", 0)));

@@ -9,12 +9,14 @@ package vy_flow_pkg;
   int knob[string];
 
   // Jobs of flow.txt in arrival order, "JOB tag slot last_step" and the pages.txt index
-  // of every page: one at step 0, three at step 1 and seven at step 2, -1 where absent
+  // of every page: one at step 0, three at step 1 and seven at step 2, -1 where absent.
+  // An optional last field cuts the step-0 page to that many beats.
   typedef struct {
     int tag;
     int slot;
     int last_step;
     int pages[11];
+    int first_beats;
   } flow_job_t;
 
   flow_job_t jobs[$];
@@ -87,12 +89,16 @@ package vy_flow_pkg;
         knob[lines[i][1]] = int'(to_num(lines[i][2]));
       end else if (kind == "JOB") begin
         flow_job_t job;
-        if (lines[i].size() != 15) $fatal(1, "flow.txt line %0d: JOB needs 14 fields", i + 1);
+        if (lines[i].size() != 15 && lines[i].size() != 16)
+          $fatal(1, "flow.txt line %0d: JOB needs 14 or 15 fields", i + 1);
         job.tag = int'(to_num(lines[i][1]));
         job.slot = int'(to_num(lines[i][2]));
         job.last_step = int'(to_num(lines[i][3]));
         for (int k = 0; k < 11; k++)
         job.pages[k] = lines[i][4+k] == "-1" ? -1 : int'(to_num(lines[i][4+k]));
+        job.first_beats = lines[i].size() == 16 ? int'(to_num(lines[i][15])) : vy_pkg::BeatsPerPage;
+        if (job.first_beats < 1 || job.first_beats > vy_pkg::BeatsPerPage)
+          $fatal(1, "flow.txt line %0d: step-0 page of %0d beats", i + 1, job.first_beats);
         jobs.push_back(job);
       end else if (kind == "AT") begin
         flow_action_t action;

@@ -496,3 +496,32 @@ def test_tag_free_after_the_status_handshake(one_job, offset, proto):
     assert model.counters["proto_err"].bounds(0, NEVER) == (proto, proto)
     created = [job.created for job in model.jobs]
     assert created[1:] == ([] if proto else [first + schedule.T_IN])
+
+
+def one_beat_page(one_job, beats, presented):
+    config, decisions, profile = one_job
+    config = dict(config, jobs=[dict(tag=3, slot=0, last_step=0, decodes={})])
+    header = 3 | EPOCH << 14
+    status = 3 | 5 << 8
+    lines = ["START 10", "X 10 1", "IR 10 1", "OR 10 1", f"P {E0 - beats} 0 3 0 0 {EPOCH}",
+             f"IB {E0 - beats + 1} {header:05x}", f"IE {E0} {header:05x} {beats}",
+             f"OV {presented}", f"OS {presented} {status:032x}", f"END {E0 + 100}"]
+    model = FlowModel(config, decisions, {"0": profile}, REG)
+    model.load_trace(lines)
+    model.run()
+    return model
+
+
+@pytest.mark.parametrize("shift", [-1, 0, 1])
+def test_one_beat_page_ends_input_error_at_creation(one_job, shift):
+    # Taken and created in E0 + 1, so the status beat is loaded in E0 + 5
+    model = one_beat_page(one_job, 1, E0 + 6 + shift)
+    assert model.outcomes == {"INPUT_ERROR": 1}
+    assert model.jobs[0].end_window == (E0 + 1, E0 + 1)
+    assert model.checked_beats == 1
+    assert (model.errors == []) == (shift == 0)
+
+
+def test_longer_short_page_is_not_modelled(one_job):
+    model = one_beat_page(one_job, 2, E0 + 6)
+    assert any("step-0 page of 2 beats" in e for e in model.errors)

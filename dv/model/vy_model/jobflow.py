@@ -622,6 +622,13 @@ class FlowModel:
                 self.end_job(job, BAD_PROFILE, 0, job.created)
                 job.load_ends[0] = job.created - 1
                 continue
+            # A one-beat page shows its wrong length on the beat that creates the job,
+            # and like BAD_PROFILE freezes no timer. Longer short pages can meet an
+            # abort or a timer before their TLAST, which the replay does not follow.
+            if page.beats == 1:
+                self.end_job(job, INPUT_ERROR, 0, job.created)
+                job.load_ends[0] = job.created - 1
+                continue
             if page.beats != 72:
                 self.error(f"job {job.plan}: step-0 page of {page.beats} beats accepted")
             heapq.heappush(queue, (page.taken_last, job.plan, 0, id(job), job))
