@@ -156,9 +156,9 @@ reviewed with the same method. Rows 17 to 20 changed the block.
 28   In the first form of the fix of row 27 the    high      The run covers only as many loads as there    model tests of the run; proof
      run lasted while any status-only beat was               can be beats queued at the handshake: it      a_run_loads of
      queued. One-beat step-0 pages arriving one a            stops after 32 loads, so a decode packet      ``synd/synd_out``;
-     cycle end INPUT_ERROR at once and keep a                waits for at most 32 status-only beats and    status_only_backpressure
-     beat queued in every cycle, so a decode's               with ready held high the run ends by H + 32,
-     end decision waited without bound, even with            well before the next end decision (H + 113).
+     cycle end INPUT_ERROR at once and keep a                waits for at most 32 status-only beats and    status_only_backpressure;
+     beat queued in every cycle, so a decode's               with ready held high the run ends by H + 32,  status_only_run_limit and
+     end decision waited without bound, even with            well before the next end decision (H + 113).  status_only_run_limit_short
      ready held high.
 ===  ============================================  ========  ============================================  ==============================
 

@@ -302,8 +302,13 @@ together from the handshakes of the trace, and the next replay of the timeline t
 the decisions of the previous one. Every status-only beat must also be accepted
 behind at most one decode packet, counted by the handshakes of their status beats from
 E + 4 on, and a case can name the tags whose status-only packets it needs for that
-check (``status_only_tags``). A job whose step-0 page names a slot that the setup did
-not commit ends BAD_PROFILE at its creation. A request reaches the head of the
+check (``status_only_tags``). The model counts the runs that end at the 32nd load
+with a beat still queued and the next end decision held, and a case can ask for a
+number of them (``expect_limited_runs``). A job whose step-0 page names a slot that
+the setup did not commit ends BAD_PROFILE at its creation, and one whose step-0 page
+has a single beat ends INPUT_ERROR there. Other short pages are reported as errors,
+because the replay does not follow an abort or timer that meets such a page before its
+TLAST. A request reaches the head of the
 queue in Q + 2, or in the cycle after the one ahead of it leaves, and it leaves when
 the request port is free, or is dropped there when its job has ended in an earlier
 cycle. The model takes E from its own replay, Q from the end decision, the response

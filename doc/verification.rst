@@ -466,6 +466,9 @@ The testbench answers the block as a channel controller would, from seeded choic
   for the tag's next job to end;
 - aborts by tag and abort-all, rewrites and commits of slots 2 and 3, phases of
   random output back-pressure, of ready held high and of ready held low;
+- where a case asks for it, step-0 pages that name the empty slot 3 or are cut to a
+  single beat, set for every job of a tag with ``tag_overrides`` (for example
+  ``{"5": {"first_beats": 1}}``);
 - a reset under traffic, followed by an access on every port in the first cycle after
   it (the new ``CTRL.epoch`` on AW and W, a read on AR, a stale response and a stale
   page), a reload of the firmware and more traffic.
@@ -517,8 +520,11 @@ checks:
   first payload beat, which is the first cycle from Y + 1 with the output register
   free. Y is the decode's own end decision unless the previous decode packet is still
   pending or status-only beats have been queued since its status handshake H. Then Y
-  is the first cycle after H in which no status-only beat is queued;
-- a BAD_PROFILE job for every step-0 page that names a slot the setup did not commit;
+  is the first cycle after H in which no status-only beat is queued, or the cycle
+  after the 32nd load since H if that comes first;
+- a BAD_PROFILE job for every step-0 page that names a slot the setup did not commit,
+  and an INPUT_ERROR job that ends in its creation cycle for every step-0 page of one
+  beat;
 - every counter, ``STATUS`` and the ``PACKET`` and ``PROTO_ERR`` bits of
   ``IRQ_STATUS`` exactly, at the end and after the reset, ``PROF_TIMING`` after every
   commit, and a cleared valid bit in ``PROF_STATUS`` after a table write;
@@ -526,9 +532,11 @@ checks:
   when it takes them, which must be those the case decoded with;
 - every register access gets OKAY, every port takes its transfer in the first cycle
   after reset, and a read of ``CTRL`` in that cycle returns the reset value;
-- at least 32 live jobs at once where the case asks for it (``expect_live``), and a
+- at least 32 live jobs at once where the case asks for it (``expect_live``), a
   status-only packet of each tag and outcome that the case names
-  (``status_only_tags``).
+  (``status_only_tags``), and as many runs of status-only beats ended by the 32-load
+  limit as the case asks for (``expect_limited_runs``). A run counts only when a beat
+  is still queued after its 32nd load and the next end decision has been held by it.
 
 Both timing rules were shown to catch a one-cycle move of the RTL, on copies with the
 RTL assertions compiled out so that only the port checks could see it. A status-only
@@ -581,9 +589,11 @@ move. A counter
 read sees every event up to the cycle of its acceptance, each in the cycle the
 Interface document gives it.
 
-The job-flow traffic never sends a malformed page, a step-0 page for a live tag or
-one naming an invalid profile, and never writes a profile that a job references, so
-INPUT_ERROR, BAD_PROFILE, PROTO_ERR and SLVERR stay with the ``jobs_*`` cases. Aborts
+The random job-flow traffic never sends a malformed page, a step-0 page for a live
+tag or one naming an invalid profile, and never writes a profile that a job
+references. Only the paced ``status_only_*`` cases send step-0 pages that name the
+empty slot 3 or have a single beat, so PROTO_ERR, SLVERR and the other forms of
+INPUT_ERROR stay with the ``jobs_*`` cases. Aborts
 and timers land where the random traffic puts them, so the exact-cycle races of the
 simultaneous-request table are hit only by chance. Whether 32 jobs are live at once
 depends on the seed, which is why ``flow_grosbeak`` checks it.
@@ -651,6 +661,14 @@ case                            traffic
                                 the model gives (``status_only_backpressure_timeout`` does
                                 the same with a job that times out under ``WAIT_LIMIT``
                                 300)
+``status_only_run_limit``       decodes of the default profile on tags 0 and 1 in turn,
+                                output ready high in each cycle with a chance of 2.5 %,
+                                and step-0 pages naming the empty slot 3 on tags 2 to 31
+                                in between: three runs of status-only beats must end at
+                                the limit of 32 loads with a decision held
+                                (``status_only_run_limit_short`` does the same twice with
+                                one-beat step-0 pages that end INPUT_ERROR and output
+                                ready held high through each run)
 ==============================  ==========================================================
 
 In the same run each of these mixes simulated in 37 to 74 s (``flow_peregrine`` the
@@ -666,6 +684,28 @@ packet is already waiting and would overtake a queued status-only beat. On the R
 that still let it, the beat of tag 20 left behind 11 decode packets (9 in the timeout
 case), and both cases fail there.
 They simulate in about 10 s and generate in under 40 s.
+
+The two ``status_only_run_limit`` cases drive the run of status-only beats after a
+decode packet's status handshake H to its limit. In ``status_only_run_limit`` the
+decodes on tags 0 and 1 take turns, and each tag from 2 to 31 carries one
+BAD_PROFILE job between two decodes. While a decode packet goes out at the slow
+output rate, the next decode's end decision waits and the BAD_PROFILE beats queue
+behind the packet. After H the run loads about one beat every 40 cycles, and every
+accepted beat frees a tag for a new job, whose beat joins the queue before it
+empties. So the 32nd load ends the run with beats still queued, and the decision is
+taken in the next cycle. In the RTL run the three runs started with 27, 25 and 23 beats
+queued at H, and 7 to 15 beats were still queued when they ended.
+``status_only_run_limit_short`` holds output ready low from the start of the traffic
+until cycle 1,700 and again from 2,200 to 2,900, so a decode packet, the next end
+decision and 28 one-beat jobs on tags 4 to 31 wait together. With ready high the run
+loads one beat a cycle from H + 1 to H + 32, new one-beat jobs join it almost every
+cycle, and the held decision falls in H + 33, twice in the case. Both cases fail
+unless the model counts that many runs ended by the limit, and both fail against their
+RTL traces when the model's limit is set to 31, to 33 or removed. At 31 the 32nd beat
+of the first run is presented while the decode packet is pending, and at 33 or without
+a limit the 33rd beat is expected ahead of the decode packet. ``status_only_run_limit``
+simulated in 5 to 10 s and ``status_only_run_limit_short`` in 2 to 3 s on the shared
+machine, and each generated in under 25 s.
 
 In ``flow_merlin`` tag 0 has a request held at the port when an abort-all ends its
 job, and the tag takes a new job before the old request leaves and is answered. The

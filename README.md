@@ -371,9 +371,14 @@ the fitted valley that replaced it (see the known issues).
   output register may hold back, and in the status-only beats placed around it. The
   top-level assertions `a_status_only_first` and `a_held_end_taken` check the run
   itself in every case. The bound of one decode packet ahead of a status-only beat is
-  checked in the flow cases and the two `status_only_backpressure` cases, and the
-  32-load limit of the run only in the model tests and the proof of `vy_synd_out`,
-  because no top-level case keeps beats joining a run until it reaches 32 loads.
+  checked in the flow cases and the two `status_only_backpressure` cases. The 32-load
+  limit of the run is reached at the top level only in the two paced
+  `status_only_run_limit` cases, with BAD_PROFILE jobs under ready high 2.5 % of the
+  time and with one-beat INPUT_ERROR jobs under ready held high, and each fails unless
+  the model counts its runs ended by the limit. No random flow case reaches the limit,
+  and no run at the limit is made of TIMEOUT, READ_ERROR or ABORTED beats.
+  `status_only_run_limit_short` switches output ready at fixed cycles, so a change of
+  the decode timing can make it fail on that count and need new cycles.
 - The job-flow model ends a job BAD_PROFILE only when its page names a slot that the
   setup never committed, so a profile rewritten during traffic is covered by the
   `jobs_*` and `race_*` cases alone.
