@@ -8,7 +8,7 @@ JOBS     ?= $(shell nproc)
 
 .PHONY: all lint elab test test-model test-cnp test-top test-track coverage formal soak synth gate gate-netlist gate-models \
         gate-smoke gate-soft gate-reset gate-reset-top gate-reset-cnp gate-reset-vnp gate-track gate-track-netlist \
-        gate-track-models gate-track-reset gate-track-smoke pnr mutants accuracy track-quality clean
+        gate-track-models gate-track-reset gate-track-smoke pnr budget-check mutants accuracy track-quality clean
 
 all: lint elab test
 
@@ -239,6 +239,13 @@ pnr-%:
 	cd $(abspath $(BUILD))/pnr_$* && $(PNR_FLOW) NUM_CORES=$(JOBS) finish > flow.log 2>&1
 	cd $(abspath $(BUILD))/pnr_$* && $(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl run > pnr_sta.log 2>&1
 	$(PYTHON) syn/check_pnr.py $(abspath $(BUILD))/pnr_$* $*
+
+# The port budgets of syn/constraint.sdc against the combinational paths through the
+# units of PNR_UNITS, traced from the RTL and joined at the top. It needs every unit.
+budget-check:
+	mkdir -p $(BUILD)/budget
+	set -o pipefail; $(PYTHON) syn/check_budgets.py --build $(BUILD)/budget --units "$(PNR_UNITS)" \
+	  --modules "$(PNR_MODULES)" $(RUN_JOBS) | tee $(BUILD)/budget/report.txt
 
 # Fixed point against floating-point EMS at its own best offsets, step 2, 2,000
 # codewords per point, on ACCURACY_CORES worker processes
