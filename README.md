@@ -118,6 +118,27 @@ tracker model (`make gate-track-smoke`). `make soak` runs the job-flow test on e
 accuracy` runs the accuracy study, and `make track-quality` runs the tracker's
 tracking-quality study.
 
+`make budget-check` checks the unit port budgets of `syn/constraint.sdc` against the
+RTL. It elaborates every unit of `PNR_UNITS` alone with Yosys and slang as its layout
+reads it (`SYNTHESIS`, `VY_ASAP7_MACROS` and the parameters of `syn/config.mk`) and
+finds, for every output bit, the input bits that reach it through logic only. Flops,
+latches, clocked memory reads and the RAM macros end a path. The units are then joined
+along the nets of `vy_nbldpc`, read with the units as black boxes, into chains of such
+paths. The delays come from `syn/constraint.sdc` itself, evaluated for each unit with
+the timing commands modelled in `syn/sdc_budgets.tcl`. Every net between two units must
+add up to the period, a unit port on a board port must keep the board's 30 % (50 % for
+`rst_ni`), and every path through a unit, from an input or a flop to an output or a
+flop, must get at least the equal share of the tightest chain through it, within 1 %.
+The board's share comes off the top, so the chain from `rd_rsp_valid_i` through `vy_rrc`
+to `vy_regs` leaves each of the two units 35 %. Because the shares along a chain add up
+to the period, the units on a longest chain get exactly their equal share, and a unit on
+a shorter chain may get more. The target prints every chain through a combinational
+path with its share per unit, and every mismatch with its nets and chain, and fails on a
+mismatch or on anything it cannot read. It needs the whole list of units and takes about
+30 s of CPU time. It sees structure and not function, so a path that the logic never
+enables still counts, and it checks neither the minimum delays nor whether the logic
+behind a share fits in it.
+
 ## Measured results
 
 The figures of `make lint`, `elab`, `test`, `coverage`, `formal` and `mutants` below
@@ -302,23 +323,42 @@ the fitted valley that replaced it (see the known issues).
   and `vy_synd_prod` were not laid out under these budgets, for want of layout time,
   and `vy_rrc`, `vy_mem_pipe`, both rotators and `vy_synd_prod` have never been laid
   out to the end.
-- The port budgets of the layout units in `syn/constraint.sdc` add up across every net
-  between two units, but they rest on things that only a layout of the whole decoder
-  would check, and none has been run. They leave nothing for the wires between units
-  at the top. The ports of a unit that are ports of the block are timed against the
-  unit's own clock port, so the clock tree from the block's port to the unit counts as
-  zero there. The reset distribution at the top must reach every unit no later than
-  20 % of the period after the clock tree does. The virtual clock of the unit
-  ports has one source latency, 155 ps, between the trees of the units at WC and at
-  BC, so a unit whose own tree is shorter launches its outputs before the edge its
-  neighbours assume (`vy_cnp_lane_pipe` below), and with a minimum input delay of 0
-  an input that feeds a macro directly must be held by the unit's own repair, which ran
-  out of buffers in `vy_mem_bank`. The chains of combinational paths
-  through several units were traced once from the RTL and the top's connections, and
-  must be traced again whenever a unit gains a path from an input to an output. The
-  longest, an abort request from `vy_regs` through `vy_rrc`, `vy_sched`, `vy_vnp_seq`
-  and `vy_cnp_seq` to `vy_cnp_lane_pipe`, leaves about a sixth of the period to each
-  unit, and only a register in the RTL would shorten it.
+- The port budgets of the layout units in `syn/constraint.sdc` rest on things that
+  only a layout of the whole decoder would check, and none has been run. They leave
+  nothing for the wires between units at the top. The ports of a unit that are ports
+  of the block are timed against the unit's own clock port, so the clock tree from the
+  block's port to the unit counts as zero there. The reset distribution at the top
+  must reach every unit no later than 20 % of the period after the clock tree does.
+  The virtual clock of the unit ports has one source latency, 155 ps, between the
+  trees of the units at WC and at BC, so a unit whose own tree is shorter launches its
+  outputs before the edge its neighbours assume (`vy_cnp_lane_pipe` below), and with a
+  minimum input delay of 0 an input that feeds a macro directly must be held by the
+  unit's own repair, which ran out of buffers in `vy_mem_bank`. The chains of
+  combinational paths through several units were traced by hand, and
+  `make budget-check` fails on them (below). The longest, an abort request from `vy_regs`
+  through `vy_rrc`, `vy_sched`, `vy_vnp_seq` and `vy_cnp_seq` to `vy_cnp_lane_pipe`,
+  leaves about a sixth of the period to each unit, and only a register in the RTL
+  would shorten it.
+- `make budget-check` fails on 25 mismatches in `syn/constraint.sdc`, which has not
+  been changed for them. `end_valid_i` of `vy_synd_dec` keeps the default 50 % against
+  the 40 % of `dec_end_valid_o`, so that net does not add up. `dec_end_o` of
+  `vy_sched` has one budget of 40 % for the whole bus, which suits only the bits that
+  pass on the abort. Its other bits leave `vy_rrc`, `vy_synd_dec` and `vy_synd_out`
+  20 % on their paths to the next unit where a chain of three allows 33 %, and 40 % at
+  their flops where 50 % is due. `corrected_i` of `vy_synd_out` takes 80 %, although
+  `corrected_o` of `vy_synd_dec` lies only on chains of three units from `dec_end_o`,
+  so both units get 20 % there where 33 % is due. `ev_o` of `vy_ingest_strobe` passes
+  on its configuration and job state to `vy_regs` and `vy_rrc` and has no budget,
+  which leaves that path 25 % where 33 % is due. `event_i[3]` of `vy_regs` is the
+  response event, which comes from `rd_rsp_valid_i` through `vy_rrc` and not down the
+  abort chain, and its 80 % leaves `vy_regs` 20 % where 35 % is due. `m_axis_tready_i`
+  reaches `pkt_done_o` of `vy_synd_out`, whose default 50 % leaves that path 20 %
+  where 23 % is due. `v2c_valid_o` of `vy_vnp_seq` at 40 % leaves the squash 10 %
+  where the six units of the abort chain allow 17 %, as the comment in the SDC
+  intends. The other mismatches are bits of a bus whose budget follows its bits on a
+  chain: `cfg_o` of `vy_regs` launches its other bits with 25 % where 33 or 50 % is
+  due, and `rd_edge_o` of `vy_mem_pipe`, `ret_o` of `vy_sched` and `v2c_edge_o` of
+  `vy_vnp_seq` with 33 % where 50 % is due.
 - `vy_rrc` missed place and route twice before its FIFOs changed. At the flow's 50 %
   utilization the router still had 6,911 violations in its second pass when the
   out-of-memory killer stopped it at 11.3 GB. At 30 % utilization and a placement
