@@ -53,6 +53,9 @@ def main():
                f"decisions={model.checked_decisions} bounded={model.checked_bounds} "
                f"presented={model.checked_requests} dropped={model.checked_drops} "
                f"errors={len(model.errors)}")
+    if config.get("aims") or any(model.profile_counts.values()):
+        print("profile events: " + " ".join(f"{k}={v}" + (f"/{config['aims'][k]}" if k in config.get("aims", {}) else "")
+                                            for k, v in model.profile_counts.items()))
     print(("PASS " if not model.errors else "FAIL ") + summary)
     return 0 if not model.errors else 1
 

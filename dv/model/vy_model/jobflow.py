@@ -19,7 +19,9 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import gf, schedule
+from .profile_slots import ProfileSlots, profile_register
 from .profiles import Z
+from .profiles import load as load_profile
 
 SUCCESS, FAIL, ABORTED, TIMEOUT, READ_ERROR, INPUT_ERROR, BAD_PROFILE = range(7)
 OUTCOME_NAMES = ["SUCCESS", "FAIL", "ABORTED", "TIMEOUT", "READ_ERROR", "INPUT_ERROR",
@@ -321,7 +323,7 @@ class FlowModel:
         self.aborts = []
         self.epochs = [(0, self.cfg["epoch"])]
         for w in self.writes:
-            if w["resp"] != 0:
+            if w["resp"] != 0 and not profile_register(reg, w["addr"]):
                 self.error(f"write 0x{w['data']:08x} to 0x{w['addr']:04x} at cycle {w['b']} "
                            f"got response {w['resp']}, expected OKAY")
             if w["addr"] == reg["REG_ABORT"]:
@@ -539,12 +541,15 @@ class FlowModel:
     def run(self):
         self.register_events()
         self.build_jobs()
+        self.profile_slots()
         self.response_events()
         self.timeline()
         self.check_packets()
         self.check_order()
         self.check_readback()
         self.check_profile_status()
+        self.check_profile_reads()
+        self.check_aims()
         self.check_reset_ports()
         self.check_status_only()
         self.check_status_order()
@@ -616,7 +621,7 @@ class FlowModel:
         queue = []
         for job in self.jobs:
             page = job.pages[0][0]
-            if job.slot not in self.timing:
+            if self.job_profiles.get(id(job)) is None:
                 self.end_job(job, BAD_PROFILE, 0, job.created)
                 job.load_ends[0] = job.created - 1
                 continue
@@ -704,7 +709,7 @@ class FlowModel:
         cycle after on are not yet accounted. Returns the cycle at which the job's next
         read completes, or None when the job ends."""
         era = self.era_state(job.era)
-        t = self.timing[job.slot]
+        t = self.job_timing(job)
         res = self.cfg["jobs"][job.plan]["decodes"].get(str(step))
         if res is None:
             self.error(f"job {job.plan}: decode at step {step}, which the model never reaches")
@@ -982,7 +987,6 @@ class FlowModel:
     # Checks
 
     def check_packets(self):
-        k_beats = {s: 2 * self.timing[s].k_cols for s in self.timing}
         for job in self.jobs:
             packet = job.packet
             if packet is None:
@@ -1012,7 +1016,7 @@ class FlowModel:
                     self.error(f"job {job.plan}: status-only outcome with payload or counts: "
                                f"{self.describe_status(s)}, {len(packet.payload)} beats")
                 continue
-            self.check_payload(job, step, res, packet, k_beats[job.slot])
+            self.check_payload(job, step, res, packet, 2 * self.job_timing(job).k_cols)
 
     def check_payload(self, job, step, res, packet, beats):
         s = packet.status
@@ -1020,7 +1024,7 @@ class FlowModel:
             self.error(f"job {job.plan} (tag {job.tag}) step {step}: {s['iterations']} iterations and "
                        f"{s['corrected']} corrected, the model gives {res['iterations']} and {res['corrected']}")
         decisions = self.decisions[f"j{job.plan}s{step}"]
-        if s["outcome"] == SUCCESS and not self.syndrome_zero(job.slot, decisions):
+        if s["outcome"] == SUCCESS and not self.syndrome_zero(self.job_profiles[id(job)], decisions):
             self.error(f"job {job.plan}: SUCCESS, but the model's decision has a nonzero syndrome")
         if s["outcome"] == SUCCESS and not res["success"]:
             self.error(f"job {job.plan}: SUCCESS where the model's decode fails")
@@ -1033,8 +1037,7 @@ class FlowModel:
             self.error(f"job {job.plan} (tag {job.tag}) step {step}: {len(bad)} payload beats differ, "
                        f"first beat {bad[0]}: 0x{packet.payload[bad[0]]:032x}, expected 0x{want[bad[0]]:032x}")
 
-    def syndrome_zero(self, slot, decisions):
-        profile = self.profiles[str(slot)]
+    def syndrome_zero(self, profile, decisions):
         dec = np.asarray(decisions).reshape(-1, Z)
         for row in profile.rows:
             acc = np.zeros(Z, dtype=np.uint8)
@@ -1136,10 +1139,7 @@ class FlowModel:
                     self.error(f"IRQ_STATUS reads 0x{read['data']:08x} at cycle {read['r']}: COMMIT_ERR set")
             for slot in range(4):
                 if read["addr"] == reg["REG_PROF_TIMING"](slot):
-                    t = self.timing[slot]
-                    want = t.t_iter | t.t_fixed << 16
-                    if read["data"] != want:
-                        self.error(f"PROF_TIMING({slot}) reads 0x{read['data']:08x}, expected 0x{want:08x}")
+                    self.check_timing_read(slot, read)
 
     def check_status(self, read, since):
         """Live jobs count up in the creation cycle and down with the handshake of the
@@ -1165,7 +1165,8 @@ class FlowModel:
         events = [(r, "reset") for r in self.resets]
         events += [(w["b"], "clear") for w in self.writes
                    if w["addr"] == reg["REG_IRQ_STATUS"] and w["data"] & reg["IRQ_COMMIT_DONE"]]
-        events += [(w["b"], "commit") for w in self.writes if w["addr"] in commits]
+        events += [(w["b"], "commit") for w in self.writes if w["addr"] in commits
+                   and w["resp"] == 0 and w["data"] & reg["PROF_COMMIT_GO"]]
         events += [(r["r"], "valid") for r in self.reads
                    if r["addr"] in status and r["data"] & reg["PROF_STATUS_VALID"]]
         state, open_commit = False, False
@@ -1191,7 +1192,7 @@ class FlowModel:
             addrs |= {reg["REG_PROF_ENTRY"](slot, r, e) for r in range(8) for e in range(18)}
             table[slot] = addrs
         used = {job.slot for job in self.jobs}
-        events = [(w["b"], 0, w) for w in self.writes] + [(r["ar"], 1, r) for r in self.reads]
+        events = [(w["b"], 0, w) for w in self.writes if w["resp"] == 0] + [(r["ar"], 1, r) for r in self.reads]
         state = {}
         for _, kind, item in sorted(events, key=lambda e: (e[0], e[1])):
             for slot in range(4):
@@ -1207,6 +1208,131 @@ class FlowModel:
                     if slot not in used and live:
                         self.error(f"PROF_STATUS({slot}) reads {live} live jobs at cycle {item['r']}, "
                                    f"no job names the slot")
+
+    # Profile slots written during traffic
+
+    def profile_slots(self):
+        """The profile every job finds in its slot at creation, None for BAD_PROFILE,
+        from the setup's commits and the profile writes and commits of the trace."""
+        setup = {int(slot): self.profiles[slot] for slot in self.cfg["slots"]}
+        self.book = ProfileSlots(self.reg, setup, self.resets, self.writes, self.reads, self.jobs)
+        self.errors += self.book.errors
+        self.job_profiles, self.job_states = {}, {}
+        self.slot_timing = {}
+        for job in self.jobs:
+            state, profile, _ = self.book.state_at(job.slot, job.created)
+            if state == "either":
+                # Created while the commit may be ending: the packet picks the side
+                bad = job.packet is not None and job.packet.status["outcome"] == BAD_PROFILE
+                self.notes.append(f"job {job.plan} (tag {job.tag}) created at cycle {job.created} while "
+                                  f"the commit of slot {job.slot} may be ending, taken as "
+                                  f"{'invalid' if bad else 'valid'}")
+                state = "invalid" if bad else "valid"
+            self.job_states[id(job)] = state
+            self.job_profiles[id(job)] = profile if state == "valid" else None
+            if state == "valid":
+                self.check_job_profile(job, profile)
+
+    def check_job_profile(self, job, profile):
+        """The case decodes every job with one profile, which must be the one its slot
+        holds when the job is created."""
+        plan = self.cfg["jobs"][job.plan]
+        name = plan.get("profile", self.cfg["slots"].get(str(job.slot)))
+        if profile is None:
+            self.error(f"job {job.plan} (tag {job.tag}) created at cycle {job.created} in slot {job.slot}, "
+                       f"which holds a profile the trace does not show")
+        elif name is None:
+            self.error(f"job {job.plan} (tag {job.tag}) created at cycle {job.created} finds slot {job.slot} "
+                       f"valid, but the case decodes it with no profile")
+        elif profile.to_json() != load_profile(name).to_json():
+            self.error(f"job {job.plan} (tag {job.tag}) created at cycle {job.created} finds another profile "
+                       f"in slot {job.slot} than {name}, which the case decodes it with")
+
+    def job_timing(self, job):
+        profile = self.job_profiles[id(job)]
+        if id(profile) not in self.slot_timing:
+            self.slot_timing[id(profile)] = schedule.profile_timing(profile)
+        return self.slot_timing[id(profile)]
+
+    def check_timing_read(self, slot, read):
+        """PROF_TIMING shows the last commit done, or the one before while a commit may
+        be ending."""
+        shown = self.book.timing_profiles(slot, read["ar"])
+        if not shown and slot in self.timing:
+            shown = [self.profiles[str(slot)]]
+        words = {t.t_iter | t.t_fixed << 16 for t in map(schedule.profile_timing, shown)}
+        if read["data"] not in words:
+            want = " or ".join(f"0x{w:08x}" for w in sorted(words)) or "a committed profile"
+            self.error(f"PROF_TIMING({slot}) reads 0x{read['data']:08x} at cycle {read['r']}, expected {want}")
+
+    def check_profile_reads(self):
+        """Valid, busy and live jobs of every PROF_STATUS read. A read accepted in A sees
+        the writes executed by A, the jobs created by A and the status handshakes up to A."""
+        reg = self.reg
+        for read in self.reads:
+            found = profile_register(reg, read["addr"])
+            if not found or read["addr"] != reg["REG_PROF_STATUS"](found[0]):
+                continue
+            slot, at = found[0], read["ar"]
+            era = self.era_of(at)
+            state, _, _ = self.book.state_at(slot, at)
+            valid = bool(read["data"] & reg["PROF_STATUS_VALID"])
+            busy = bool(read["data"] & reg["PROF_STATUS_BUSY"])
+            live = (read["data"] & reg["PROF_STATUS_LIVE_MASK"]) >> reg["PROF_STATUS_LIVE_SHIFT"]
+            want_live = sum(1 for job in self.jobs if job.slot == slot and job.era == era
+                            and job.created <= at < job.end)
+            want_busy = self.book.committing_at_read(slot, at)
+            if state != "either" and valid != (state == "valid"):
+                self.error(f"PROF_STATUS({slot}) reads 0x{read['data']:08x} at cycle {read['r']}: valid "
+                           f"should be {int(state == 'valid')}")
+            if want_busy is not None and busy != want_busy:
+                self.error(f"PROF_STATUS({slot}) reads 0x{read['data']:08x} at cycle {read['r']}: committing "
+                           f"should be {int(want_busy)}")
+            if live != want_live:
+                self.error(f"PROF_STATUS({slot}) reads {live} live jobs at cycle {read['r']}, the model "
+                           f"gives {want_live}")
+
+    def profile_events(self):
+        """Counts of the profile events that a case can aim at."""
+        counts = dict(bad_before_commit=0, decode_after_commit=0, refused_live=0, accepted_after_status=0,
+                      refused_committing=0, profile_change=0)
+        for job in self.jobs:
+            state = self.job_states.get(id(job))
+            history = self.book.history[job.slot]
+            later = [h for h in history if h[0] == "on" and h[4] is not None and h[4].era == job.era]
+            if state == "invalid" and any(h[1] > job.created for h in later):
+                counts["bad_before_commit"] += 1
+            _, _, record = self.book.state_at(job.slot, job.created)
+            if state == "valid" and record is not None:
+                counts["decode_after_commit"] += 1
+        refused = set()
+        for v in self.book.verdicts:
+            if v["allowed"] == {2} and v["write"]["resp"] == 2:
+                if "live" in v["reasons"]:
+                    counts["refused_live"] += 1
+                    refused.add(v["slot"])
+                if "committing" in v["reasons"] or "other" in v["reasons"]:
+                    counts["refused_committing"] += 1
+            elif v["allowed"] == {0} and v["write"]["resp"] == 0 and v["kind"] != "ro":
+                if v["slot"] in refused:
+                    counts["accepted_after_status"] += 1
+                    refused.discard(v["slot"])
+        for slot in range(4):
+            decoded = sorted((job.created, job) for job in self.jobs if job.slot == slot
+                             and self.job_profiles.get(id(job)) is not None)
+            for (_, a), (_, b) in zip(decoded, decoded[1:]):
+                if self.job_profiles[id(a)].to_json() != self.job_profiles[id(b)].to_json():
+                    counts["profile_change"] += 1
+        return counts
+
+    def check_aims(self):
+        """A case that aims at profile events names the least count of each."""
+        self.profile_counts = self.profile_events()
+        for name, least in self.cfg.get("aims", {}).items():
+            if name not in self.profile_counts:
+                self.error(f"the case aims at {name}, which the model does not count")
+            elif self.profile_counts[name] < least:
+                self.error(f"the case aims at {least} of {name}, the trace has {self.profile_counts[name]}")
 
     def check_status_only(self):
         """A status-only packet is presented only while no decode packet is pending."""

@@ -1,0 +1,300 @@
+"""Profile slots of a job-flow trace: table writes, commits and their responses, and
+the profile that each job finds in its slot at creation."""
+
+from dataclasses import dataclass, field
+
+from .profiles import MAX_DEG, MAX_ROWS, Profile, validate
+
+NEVER = 1 << 60
+OKAY, SLVERR = 0, 2
+NUM_SLOTS = 4
+
+# A commit ends within this many cycles of its execution
+COMMIT_CYCLES = 20000
+
+
+def profile_register(reg, addr):
+    """(slot, kind, row, entry) of a profile register, or None. kind is rows, deg, entry,
+    commit or ro."""
+    for slot in range(NUM_SLOTS):
+        if addr == reg["REG_PROF_ROWS"](slot):
+            return slot, "rows", None, None
+        if addr == reg["REG_PROF_COMMIT"](slot):
+            return slot, "commit", None, None
+        if addr in (reg["REG_PROF_STATUS"](slot), reg["REG_PROF_TIMING"](slot)):
+            return slot, "ro", None, None
+        for row in range(MAX_ROWS):
+            if addr == reg["REG_PROF_DEG"](slot, row):
+                return slot, "deg", row, None
+            base = reg["REG_PROF_ENTRY"](slot, row, 0)
+            if base <= addr < base + 4 * MAX_DEG and (addr - base) % 4 == 0:
+                return slot, "entry", row, (addr - base) // 4
+    return None
+
+
+@dataclass
+class Table:
+    """Register words of one slot as written, None where the trace does not show them."""
+
+    rows: int = None
+    degrees: list = field(default_factory=lambda: [None] * MAX_ROWS)
+    entries: list = field(default_factory=lambda: [[None] * MAX_DEG for _ in range(MAX_ROWS)])
+
+    @classmethod
+    def of(cls, profile):
+        table = cls()
+        rows, degrees, words = profile.register_words()
+        table.rows = rows
+        for r in range(rows):
+            table.degrees[r] = degrees[r]
+            table.entries[r][:degrees[r]] = words[r]
+        return table
+
+    def copy(self):
+        return Table(self.rows, list(self.degrees), [list(row) for row in self.entries])
+
+    def commit(self):
+        """(error code, profile) of a commit of this table, or (None, None) when a word
+        it needs was never written."""
+        if self.rows is None:
+            return None, None
+        rows = self.rows & 0xF
+        degrees, entries = [], []
+        for r in range(min(rows, MAX_ROWS)):
+            if self.degrees[r] is None:
+                return None, None
+            degree = self.degrees[r] & 0x1F
+            words = self.entries[r][:min(degree, MAX_DEG)]
+            if any(w is None for w in words):
+                return None, None
+            degrees.append(degree)
+            entries.append([(w & 0x3F, (w >> 6) & 0x3F, (w >> 12) & 0xF) for w in words])
+        code = validate(rows, degrees, entries)
+        if code:
+            return code, None
+        return 0, Profile(f"written{id(self)}", entries)
+
+
+@dataclass
+class Commit:
+    slot: int
+    executed: int
+    era: int
+    table: Table
+    code: int = None
+    profile: Profile = None
+    first: int = None
+    last: int = None
+    done: bool = False
+
+
+class ProfileSlots:
+    """Slot states from the setup commits and the profile accesses of the trace.
+
+    A write executes in the cycle after its acceptance. It is refused when a job of its
+    slot is live in that cycle (created in it or earlier, status beat not yet accepted)
+    or when its slot is committing, and a commit also when another slot commits. The
+    end of a commit is known only between the last PROF_STATUS read that shows it busy
+    and the first that shows it done, and a job created in that window may find the
+    slot either way."""
+
+    def __init__(self, reg, setup, resets, writes, reads, jobs):
+        self.reg = reg
+        self.resets = sorted(resets)
+        self.jobs = jobs
+        self.errors = []
+        self.verdicts = []
+        self.commits = []
+        self.tables = {slot: Table() for slot in range(NUM_SLOTS)}
+        self.history = {slot: [] for slot in range(NUM_SLOTS)}
+        for slot, profile in setup.items():
+            self.tables[slot] = Table.of(profile)
+            self.history[slot].append(("on", -NEVER, -NEVER, profile, None))
+        for r in self.resets:
+            for slot in range(NUM_SLOTS):
+                self.history[slot].append(("off", r, r, None, None))
+        self.commit_cycles = {slot: [] for slot in range(NUM_SLOTS)}
+        for w in writes:
+            found = profile_register(reg, w["addr"])
+            if found and found[1] == "commit" and w["resp"] == OKAY and w["data"] & reg["PROF_COMMIT_GO"]:
+                self.commit_cycles[found[0]].append(max(w["aw"], w["w"]) + 1)
+        self.status_reads = {slot: [] for slot in range(NUM_SLOTS)}
+        for read in reads:
+            found = profile_register(reg, read["addr"])
+            if found and found[1] == "ro" and read["addr"] == reg["REG_PROF_STATUS"](found[0]):
+                self.status_reads[found[0]].append(read)
+            elif found and found[1] in ("entry", "deg"):
+                # A read of the table would hold back the table writes behind it
+                self.errors.append(f"read of profile table address 0x{read['addr']:04x} at cycle "
+                                   f"{read['ar']}, whose effect on later writes the model does not place")
+        self.replay([w for w in writes if profile_register(reg, w["addr"])])
+        for slot in self.history:
+            self.history[slot].sort(key=lambda h: h[1])
+
+    def era_of(self, cycle):
+        return sum(1 for r in self.resets if r <= cycle)
+
+    def era_end(self, era):
+        return self.resets[era] if era < len(self.resets) else NEVER
+
+    # Writes in execution order
+
+    def replay(self, writes):
+        era = 0
+        for w in sorted(writes, key=lambda w: max(w["aw"], w["w"])):
+            x = max(w["aw"], w["w"]) + 1
+            slot, kind, row, entry = profile_register(self.reg, w["addr"])
+
+            # Nothing relies on the tables after a reset, so the model forgets them
+            if self.era_of(x) != era:
+                era = self.era_of(x)
+                self.tables = {s: Table() for s in range(NUM_SLOTS)}
+            referenced, maybe_referenced = self.references(slot, x, era)
+            busy, maybe_busy = self.committing(x, era)
+            go = kind == "commit" and bool(w["data"] & self.reg["PROF_COMMIT_GO"])
+            reasons, maybe = [], []
+            if kind != "ro":
+                if referenced:
+                    reasons.append("live")
+                elif maybe_referenced:
+                    maybe.append("live")
+                if slot in busy:
+                    reasons.append("committing")
+                elif slot in maybe_busy:
+                    maybe.append("committing")
+                if go and busy - {slot}:
+                    reasons.append("other")
+                elif go and maybe_busy - {slot}:
+                    maybe.append("other")
+            if kind == "ro" and (referenced or maybe_referenced or slot in busy | maybe_busy):
+                # Read-only registers answer OKAY, but they also belong to the profile
+                maybe.append("read-only")
+            if kind == "commit" and not go and (reasons or maybe):
+                # A write of PROF_COMMIT without bit 0 starts nothing, and whether it is
+                # refused is not said
+                maybe += reasons
+                reasons = []
+            allowed = {SLVERR} if reasons else {OKAY, SLVERR} if maybe else {OKAY}
+            verdict = dict(x=x, slot=slot, kind=kind, write=w, allowed=allowed, reasons=reasons,
+                           maybe=maybe, era=era)
+            self.verdicts.append(verdict)
+            if w["resp"] not in allowed:
+                want = "SLVERR" if allowed == {SLVERR} else "OKAY"
+                why = f" ({', '.join(reasons)})" if reasons else ""
+                self.errors.append(f"profile write 0x{w['data']:08x} to 0x{w['addr']:04x} executed at cycle "
+                                   f"{x} got response {w['resp']}, expected {want}{why}")
+            if w["resp"] != OKAY or kind == "ro":
+                continue
+
+            # An accepted write changes the table and clears the valid bit
+            table = self.tables[slot]
+            if kind == "rows":
+                table.rows = w["data"] & self.reg["PROF_ROWS_MASK"]
+            elif kind == "deg":
+                table.degrees[row] = w["data"] & self.reg["PROF_DEG_MASK"]
+            elif kind == "entry":
+                table.entries[row][entry] = w["data"] & 0xFFFF
+            elif not go:
+                continue
+            self.history[slot].append(("off", x, x, None, None))
+            if go:
+                self.start_commit(slot, x, era)
+
+    def start_commit(self, slot, x, era):
+        commit = Commit(slot, x, era, self.tables[slot].copy())
+        commit.code, commit.profile = commit.table.commit()
+        reset = self.era_end(era)
+        following = min([c for c in self.commit_cycles[slot] if c > x], default=NEVER)
+        end = min(reset, following)
+        first, last = x + 1, x + COMMIT_CYCLES
+        for read in sorted(self.status_reads[slot], key=lambda r: r["ar"]):
+            if read["ar"] < x or read["ar"] >= end:
+                continue
+            if read["data"] & self.reg["PROF_STATUS_BUSY"]:
+                first = max(first, read["ar"] + 1)
+            else:
+                last = min(last, read["ar"])
+                commit.done = True
+                break
+
+        # An accepted commit of the same slot shows that this one had ended, and a
+        # reset ends it before it is done
+        if not commit.done and following < min(reset, last + 1):
+            last, commit.done = following - 1, True
+        elif last >= reset:
+            last, commit.done = reset, False
+        if first > last:
+            self.errors.append(f"PROF_STATUS({slot}) shows the commit executed at cycle {x} busy after it "
+                               f"showed it done")
+            first = last
+        commit.first, commit.last = first, last
+        self.commits.append(commit)
+        if commit.done and commit.code is None:
+            self.errors.append(f"commit of slot {slot} at cycle {x}, whose table the trace does not show whole")
+        elif commit.done and commit.code == 0:
+            self.history[slot].append(("on", first, last, commit.profile, commit))
+
+    def references(self, slot, x, era):
+        """Whether a job of the slot is live when a write executes in x: yes, or only at
+        the cycle of its status handshake, whose side the Interface document leaves open."""
+        sure = maybe = False
+        for job in self.jobs:
+            if job.slot != slot or job.era != era or job.created > x:
+                continue
+            if job.end > x:
+                sure = True
+            elif job.end == x:
+                maybe = True
+        return sure, maybe
+
+    def committing(self, x, era):
+        """Slots committing for sure, and slots whose commit may have ended, in x."""
+        sure, maybe = set(), set()
+        for c in self.commits:
+            if c.era != era or c.executed > x:
+                continue
+            if x < c.first:
+                sure.add(c.slot)
+            elif x <= c.last and (c.done or x < c.last):
+                maybe.add(c.slot)
+        return sure, maybe - sure
+
+    # Queries
+
+    def state_at(self, slot, cycle):
+        """(state, profile, record) of the slot for a job created in cycle: valid,
+        invalid, or either during the end window of a commit."""
+        state, profile, record = "invalid", None, None
+        for kind, first, last, prof, commit in self.history[slot]:
+            if first > cycle:
+                break
+            if kind == "off":
+                state, profile, record = "invalid", None, None
+            elif cycle > last:
+                state, profile, record = "valid", prof, commit
+            else:
+                state, profile, record = "either", prof, commit
+        return state, profile, record
+
+    def timing_profiles(self, slot, cycle):
+        """Profiles whose timing PROF_TIMING may show to a read accepted in cycle: that
+        of the last commit done by then, and the one before while a commit may be
+        ending."""
+        shown = []
+        for kind, first, last, prof, _ in self.history[slot]:
+            if kind != "on" or first > cycle:
+                continue
+            shown = [prof] if cycle >= last else (shown[-1:] + [prof])
+        return shown
+
+    def committing_at_read(self, slot, cycle):
+        """PROF_STATUS busy for a read accepted in cycle: True, False or None when the
+        commit may be ending."""
+        for c in self.commits:
+            if c.slot != slot or c.executed > cycle:
+                continue
+            if cycle < c.first:
+                return True
+            if cycle < c.last:
+                return None
+        return False
