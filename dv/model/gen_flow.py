@@ -99,18 +99,19 @@ class FlowCase:
 
         # A job that names a slot without a profile gets a default codeword and no decode
         for job in self.jobs:
-            if job["slot"] not in self.profiles:
+            job["decoded_with"] = self.decode_profile(job)
+            if job["decoded_with"] is None:
                 rng = np.random.default_rng([self.seed, 12, job["index"]])
                 encoder = Encoder(load_profile("default"))
                 code = encoder.encode(encoder.random_payload(rng, 1))[0]
                 voltage = channel.TlcChannel(job["snr_db"]).write(rng, symbol_bits(code))
                 pages, _ = channel.TlcChannel(job["snr_db"]).read(voltage, self.offsets[0])
                 job["pages"][0] = [self.page(p) for p in pages]
-        for slot in sorted(self.profiles):
-            mine = [j for j in self.jobs if j["slot"] == slot]
+        for slot, name in self.decode_groups():
+            mine = [j for j in self.jobs if j["slot"] == slot and j["decoded_with"] == name]
             if not mine:
                 continue
-            profile = self.profiles[slot]
+            profile = load_profile(name)
             encoder = Encoder(profile)
             voltages = []
             for job in mine:
@@ -135,6 +136,20 @@ class FlowCase:
                         if not res.success[k] and mine[i]["last_step"] > step]
                 if not live:
                     break
+
+    def decode_profile(self, job):
+        """Name of the profile a job decodes with: its own, for a slot written during
+        traffic, or that of the slot the setup commits."""
+        if "profile" in job:
+            return job["profile"]
+        return self.profiles[job["slot"]].name if job["slot"] in self.profiles else None
+
+    def decode_groups(self):
+        """(slot, profile) of the decodes, in slot order so that the pages of a case
+        without profile writes keep their places."""
+        groups = {(job["slot"], job["decoded_with"]) for job in self.jobs if job["decoded_with"] is not None}
+        groups |= {(slot, profile.name) for slot, profile in self.profiles.items()}
+        return sorted(groups)
 
     def page(self, bits):
         index = len(self.beats) // 72
@@ -208,6 +223,7 @@ class FlowCase:
             lines.append(f"P {REG['REG_PROF_STATUS'](slot):04x} {valid:08x} {valid | busy:08x}")
             lines.append(f"R {REG['REG_PROF_TIMING'](slot):04x}")
             events.append((int(self.rng.integers(2000, span)), lines))
+        events += self.profile_actions()
         for due, cycles in self.spec.get("hold_requests", []):
             events.append((due, [f"HOLDREQ {cycles}"]))
         for phase in self.spec.get("out_phases", []):
@@ -219,6 +235,46 @@ class FlowCase:
         lines = []
         for due, group in events:
             lines += [f"AT {due} {line}" for line in group]
+        return lines
+
+    def profile_actions(self):
+        """Profile writes and commits at planned cycles, and the waits that place them
+        between jobs. LOAD, ROWS, ENTRY, COMMIT, STATUS and POLL name a slot and expand
+        to register accesses, the other actions go to the testbench as they are."""
+        valid = REG["PROF_STATUS_VALID"]
+        busy = REG["PROF_STATUS_BUSY"]
+        events = []
+        for due, action in self.spec.get("profile_plan", []):
+            op, *args = action.split()
+            if op == "LOAD":
+                slot, name = int(args[0]), args[1]
+                lines = self.slot_writes(slot, load_profile(name))
+            elif op == "ROWS":
+                slot, name = int(args[0]), args[1]
+                lines = [f"W {REG['REG_PROF_ROWS'](slot):04x} {load_profile(name).m:08x}"]
+            elif op == "ENTRY":
+                slot, name = int(args[0]), args[1]
+                word = load_profile(name).register_words()[2][0][0]
+                lines = [f"W {REG['REG_PROF_ENTRY'](slot, 0, 0):04x} {word:08x}"]
+            elif op == "COMMIT":
+                lines = [f"W {REG['REG_PROF_COMMIT'](int(args[0])):04x} {REG['PROF_COMMIT_GO']:08x}"]
+            elif op == "STATUS":
+                lines = [f"R {REG['REG_PROF_STATUS'](int(args[0])):04x}"]
+            elif op == "POLL":
+                slot = int(args[0])
+                lines = [f"P {REG['REG_PROF_STATUS'](slot):04x} {valid:08x} {valid | busy:08x}",
+                         f"R {REG['REG_PROF_TIMING'](slot):04x}"]
+            else:
+                lines = [action]
+            events.append((due, lines))
+        return events
+
+    def slot_writes(self, slot, profile):
+        rows, degrees, words = profile.register_words()
+        lines = [f"W {REG['REG_PROF_ROWS'](slot):04x} {rows:08x}"]
+        for r in range(rows):
+            lines.append(f"W {REG['REG_PROF_DEG'](slot, r):04x} {degrees[r]:08x}")
+            lines += [f"W {REG['REG_PROF_ENTRY'](slot, r, e):04x} {w:08x}" for e, w in enumerate(words[r])]
         return lines
 
     # Files
@@ -263,7 +319,9 @@ class FlowCase:
             offsets={str(s): list(o) for s, o in self.offsets.items()},
             gamma=list(self.gamma),
             llr={str(s): [int(v) for v in t] for s, t in self.tables.items()},
+            **({"aims": self.spec["aims"]} if "aims" in self.spec else {}),
             jobs=[dict(tag=j["tag"], slot=j["slot"], last_step=j["last_step"],
+                       **({"profile": j["profile"]} if "profile" in j else {}),
                        decodes={str(s): dict(success=d["success"], iterations=d["iterations"],
                                              corrected=d["corrected"])
                                 for s, d in j["decodes"].items()})

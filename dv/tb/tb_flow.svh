@@ -221,6 +221,19 @@ task automatic flow_counters();
     flow_read(AxilAw'(flow_readback_addrs[i]), rnd_range(rng, 0, 3), data);
 endtask
 
+// Waits for the step-0 page or the status beat of a job of the plan, which place a
+// profile write between jobs
+task automatic flow_wait_job(int job);
+  while (u_chan.flow_arrived <= job) @(negedge clk);
+endtask
+
+task automatic flow_wait_packet(int job);
+  int tag = vy_flow_pkg::jobs[job].tag;
+  int earlier = 0;
+  for (int j = 0; j < job; j++) if (vy_flow_pkg::jobs[j].tag == tag) earlier++;
+  while (packets_by_tag[tag] <= earlier) @(negedge clk);
+endtask
+
 task automatic flow_action(line_t tokens);
   string op = tokens[0].toupper();
   logic [AxilDw-1:0] data;
@@ -237,6 +250,9 @@ task automatic flow_action(line_t tokens);
     "COUNTERS": flow_counters();
     "HOLDREQ": u_chan.req_stall_left = int'(to_num(tokens[1]));
     "WAIT": repeat (int'(to_num(tokens[1]))) @(negedge clk);
+    "WAITJOB": flow_wait_job(int'(to_num(tokens[1])));
+    "WAITPKT": flow_wait_packet(int'(to_num(tokens[1])));
+    "ARRIVALS": u_chan.flow_hold_arrivals = tokens[1] == "hold";
     default: $fatal(1, "flow.txt: unknown action '%s'", tokens[0]);
   endcase
 endtask

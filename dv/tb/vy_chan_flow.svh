@@ -22,6 +22,7 @@ flow_request_t flow_requests[$];
 int flow_job_of_tag[NumTags] = '{default: -1};
 bit flow_tag_blocked[NumTags] = '{default: 0};
 int flow_next_job = 0;
+int flow_arrived = 0;
 longint flow_next_arrival = 0;
 int flow_resets = 0;
 bit flow_hold_arrivals = 0;
@@ -260,6 +261,7 @@ task automatic flow_arrive();
   step0_sent_by_tag[tag]++;
   flow_job_of_tag[tag] = job;
   flow_send_page(jobs[job].pages[0], flow_header(job, 0, 0, epoch), job, done);
+  flow_arrived = job + 1;
   if (percent("arrival_long_percent"))
     flow_next_arrival = cycle + longint'(rnd_range(rng_flow, 1, get_knob("arrival_long_max", 1)));
   else flow_next_arrival = cycle + longint'(rnd_range(rng_flow, 0, get_knob("arrival_gap_max", 0)));
