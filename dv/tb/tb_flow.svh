@@ -252,7 +252,10 @@ task automatic flow_action(line_t tokens);
     "WAIT": repeat (int'(to_num(tokens[1]))) @(negedge clk);
     "WAITJOB": flow_wait_job(int'(to_num(tokens[1])));
     "WAITPKT": flow_wait_packet(int'(to_num(tokens[1])));
-    "ARRIVALS": u_chan.flow_hold_arrivals = tokens[1] == "hold";
+    "ARRIVALS": begin
+      u_chan.flow_hold_arrivals = tokens[1] == "hold";
+      u_chan.flow_arrival_limit = tokens.size() > 2 ? int'(to_num(tokens[2])) : -1;
+    end
     default: $fatal(1, "flow.txt: unknown action '%s'", tokens[0]);
   endcase
 endtask

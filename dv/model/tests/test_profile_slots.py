@@ -259,6 +259,19 @@ def test_write_during_the_job_and_after_its_status_beat(one_job):
     assert any("expected SLVERR (live)" in e for e in model.errors)
 
 
+def test_bad_profile_job_holds_its_slot_until_its_status_beat(one_job):
+    # Slot 2 is never committed, and the BAD_PROFILE beat is accepted at E0 - 65
+    rows = REG["REG_PROF_ROWS"](SLOT)
+    during = write(rows, 4, E0 - 69, resp=SLVERR)
+    after = write(rows, 4, E0 - 60)
+    model, _ = flow(one_job, [during, after], outcome=BAD_PROFILE)
+    assert model.errors == []
+    assert model.profile_counts["refused_by_bad_profile"] == 1
+    assert model.profile_counts["accepted_after_status"] == 1
+    model, _ = flow(one_job, [dict(during, resp=OKAY)], outcome=BAD_PROFILE)
+    assert any("expected SLVERR (live)" in e for e in model.errors)
+
+
 @pytest.mark.parametrize("offset, live", [(-72, 0), (-70, 1), (0, 1)])
 def test_status_read_counts_the_live_job(one_job, offset, live):
     read = status_read(SLOT, E0 + offset, VALID | live << 8)

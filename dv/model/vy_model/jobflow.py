@@ -1294,8 +1294,8 @@ class FlowModel:
 
     def profile_events(self):
         """Counts of the profile events that a case can aim at."""
-        counts = dict(bad_before_commit=0, decode_after_commit=0, refused_live=0, accepted_after_status=0,
-                      refused_committing=0, profile_change=0)
+        counts = dict(bad_before_commit=0, decode_after_commit=0, refused_live=0, refused_by_bad_profile=0,
+                      accepted_after_status=0, refused_committing=0, profile_change=0)
         for job in self.jobs:
             state = self.job_states.get(id(job))
             history = self.book.history[job.slot]
@@ -1311,6 +1311,8 @@ class FlowModel:
                 if "live" in v["reasons"]:
                     counts["refused_live"] += 1
                     refused.add(v["slot"])
+                    if all(self.job_states.get(id(job)) == "invalid" for job in v["holders"]):
+                        counts["refused_by_bad_profile"] += 1
                 if "committing" in v["reasons"] or "other" in v["reasons"]:
                     counts["refused_committing"] += 1
             elif v["allowed"] == {0} and v["write"]["resp"] == 0 and v["kind"] != "ro":

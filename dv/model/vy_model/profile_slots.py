@@ -149,7 +149,8 @@ class ProfileSlots:
             if self.era_of(x) != era:
                 era = self.era_of(x)
                 self.tables = {s: Table() for s in range(NUM_SLOTS)}
-            referenced, maybe_referenced = self.references(slot, x, era)
+            holders, maybe_referenced = self.references(slot, x, era)
+            referenced = bool(holders)
             busy, maybe_busy = self.committing(x, era)
             go = kind == "commit" and bool(w["data"] & self.reg["PROF_COMMIT_GO"])
             reasons, maybe = [], []
@@ -176,7 +177,7 @@ class ProfileSlots:
                 reasons = []
             allowed = {SLVERR} if reasons else {OKAY, SLVERR} if maybe else {OKAY}
             verdict = dict(x=x, slot=slot, kind=kind, write=w, allowed=allowed, reasons=reasons,
-                           maybe=maybe, era=era)
+                           maybe=maybe, era=era, holders=holders)
             self.verdicts.append(verdict)
             if w["resp"] not in allowed:
                 want = "SLVERR" if allowed == {SLVERR} else "OKAY"
@@ -235,14 +236,15 @@ class ProfileSlots:
             self.history[slot].append(("on", first, last, commit.profile, commit))
 
     def references(self, slot, x, era):
-        """Whether a job of the slot is live when a write executes in x: yes, or only at
-        the cycle of its status handshake, whose side the Interface document leaves open."""
-        sure = maybe = False
+        """Jobs of the slot live when a write executes in x, and whether one is live only
+        in the cycle of its status handshake, whose side the Interface document leaves
+        open."""
+        sure, maybe = [], False
         for job in self.jobs:
             if job.slot != slot or job.era != era or job.created > x:
                 continue
             if job.end > x:
-                sure = True
+                sure.append(job)
             elif job.end == x:
                 maybe = True
         return sure, maybe
