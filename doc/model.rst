@@ -7,28 +7,29 @@ written from the Decoder specification and the Interface document alone, and eve
 value of the top-level and unit testbenches comes from it. It needs Python 3.11 with
 NumPy and galois.
 
-===========================  ================================================================
-file                         contents
-===========================  ================================================================
-``vy_model/gf.py``           GF(16) on x^4 + x + 1, with lookup tables taken from galois
-``vy_model/profiles.py``     profile class, the shipped profiles, the commit check
-``vy_model/schedule.py``     stall algorithm, T_iter, decode timeline
-``vy_model/ems.py``          fixed-point and floating-point layered EMS decoder
-``vy_model/channel.py``      Gaussian TLC channel, strobe pages, LLR tables
-``vy_model/encoder.py``      systematic encoder over GF(16)
-``vy_model/jobflow.py``      job-flow model that judges a port trace of the block
-``vy_model/regmap.py``       register map, read from ``include/vy_regs.h``
-``make_profiles.py``         regenerates ``dv/tests/cases/profiles.json``
-``make_case_profiles.py``    regenerates the profiles written out in case files
-``gen_vectors.py``           writes the test vectors of one case file
-``check_latency.py``         checks first-beat cycles of a simulation against the timeline
-``gen_jobs.py``              writes the directed script of a ``jobs_*`` or ``race_*`` case
-``gen_flow.py``              writes the plan, pages and decodes of a job-flow case
-``vy_model/jobflow.py``      job-flow model, judges the port trace of a job-flow case
-``check_flow.py``            runs the job-flow model on a trace
-``accuracy.py``              frame error rate of the fixed-point and floating-point decoders
-``tests/``                   pytest suite, run by ``make test-model``
-===========================  ================================================================
+===============================  ================================================================
+file                             contents
+===============================  ================================================================
+``vy_model/gf.py``               GF(16) on x^4 + x + 1, with lookup tables taken from galois
+``vy_model/profiles.py``         profile class, the shipped profiles, the commit check
+``vy_model/schedule.py``         stall algorithm, T_iter, decode timeline
+``vy_model/ems.py``              fixed-point and floating-point layered EMS decoder
+``vy_model/channel.py``          Gaussian TLC channel, strobe pages, LLR tables
+``vy_model/encoder.py``          systematic encoder over GF(16)
+``vy_model/jobflow.py``          job-flow model that judges a port trace of the block
+``vy_model/profile_slots.py``    profile writes and commits of a job-flow trace
+``vy_model/regmap.py``           register map, read from ``include/vy_regs.h``
+``make_profiles.py``             regenerates ``dv/tests/cases/profiles.json``
+``make_case_profiles.py``        regenerates the profiles written out in case files
+``gen_vectors.py``               writes the test vectors of one case file
+``check_latency.py``             checks first-beat cycles of a simulation against the timeline
+``gen_jobs.py``                  writes the directed script of a ``jobs_*`` or ``race_*`` case
+``gen_flow.py``                  writes the plan, pages and decodes of a job-flow case
+``vy_model/jobflow.py``          job-flow model, judges the port trace of a job-flow case
+``check_flow.py``                runs the job-flow model on a trace
+``accuracy.py``                  frame error rate of the fixed-point and floating-point decoders
+``tests/``                       pytest suite, run by ``make test-model``
+===============================  ================================================================
 
 Decoder
 -------
@@ -302,8 +303,7 @@ together from the handshakes of the trace, and the next replay of the timeline t
 the decisions of the previous one. Every status-only beat must also be accepted
 behind at most one decode packet, counted by the handshakes of their status beats from
 E + 4 on, and a case can name the tags whose status-only packets it needs for that
-check (``status_only_tags``). A job whose step-0 page names a slot that the setup did
-not commit ends BAD_PROFILE at its creation. A request reaches the head of the
+check (``status_only_tags``). A request reaches the head of the
 queue in Q + 2, or in the cycle after the one ahead of it leaves, and it leaves when
 the request port is free, or is dropped there when its job has ended in an earlier
 cycle. The model takes E from its own replay, Q from the end decision, the response
@@ -314,6 +314,71 @@ decode packet of another job pending from 104 to the handshake of its status bea
 presented in 242. If a second decode packet has waited for the buffer since 200, that
 beat is loaded in 241 and the decision is taken in 242, and a second beat of the same
 end cycle moves the decision to 243.
+
+Profile slots are followed through the trace by ``profile_slots.ProfileSlots``. The
+slots that the setup commits start valid with the case's profiles, and every other slot
+starts invalid with an unknown table. Each write to a profile register executes in the
+cycle after its acceptance, and there the model decides its response. It must be
+SLVERR when a job of that slot is live in that cycle (created in it or earlier, with
+its status beat not yet accepted, which includes a job that ended BAD_PROFILE), when
+the slot is committing, or, for a commit, when another slot is committing. Otherwise
+it must be OKAY. An accepted table write changes the model's copy of the table and
+clears the valid bit, and an accepted commit clears it and starts a commit of the copy.
+A refused write changes nothing. Reset clears every valid bit, ends a commit and makes
+the tables unknown again, because nothing relies on the RAM after a reset.
+
+The Interface document bounds a commit only by 20,000 cycles, so the model takes its end
+from the trace. A ``PROF_STATUS`` read accepted in A that shows the slot busy puts the
+end after A, and the first one that shows it done puts the end at A or before. The
+commit checks the copy with ``profiles.validate`` and, on success, the slot is valid
+with that profile from the cycle after the done read. A job created up to the last busy
+read finds the slot invalid and ends BAD_PROFILE at its creation, a job created after
+the done read decodes with the committed profile (its timing and its ``K``), and a job
+created between the two may do either, so its packet picks the side and the checker
+prints a note. For example, the commit of slot 2 is accepted in cycle 5,000, a status
+read accepted in 5,020 shows it busy and the next, in 5,300, shows it valid. A step-0
+page on slot 2 taken in 5,020 ends BAD_PROFILE, one taken in 5,301 decodes, and one
+taken in 5,100 may do either. A write to slot 2 executed in 5,010 is refused, and one
+executed in 5,100 may be answered either way.
+
+The decodes of a case are computed with one profile per job (the slot's own, or a
+``profile`` given to the job in ``overrides``), so the model fails a job that finds
+another profile in its slot. It also checks ``PROF_TIMING`` against the last commit
+done, the valid and busy bits of every ``PROF_STATUS`` read, and its live jobs
+against the jobs of the slot live in the read's acceptance cycle. Two cycles are left
+open, because the Interface document does not settle them: a write executed in the
+cycle in which a job's status beat is accepted, and a write of ``PROF_COMMIT`` with bit
+0 clear or of ``PROF_STATUS`` or ``PROF_TIMING`` to a slot that a job references.
+Either response is accepted there. A read of a profile table would hold later table
+writes back by an amount the model does not know, so the model fails a trace with one.
+
+A case plans its profile writes in ``profile_plan``, a list of ``[cycle, action]``.
+``LOAD slot name`` writes the table of a shipped profile, ``ROWS slot name`` and
+``ENTRY slot name`` one register of it, ``COMMIT slot`` starts a commit, ``STATUS
+slot`` reads ``PROF_STATUS`` and ``POLL slot`` polls it until the slot is valid and
+reads ``PROF_TIMING``. The testbench runs the actions in order, each from its cycle
+on, and three of its own actions place them between jobs: ``WAITJOB n`` waits until
+the step-0 page of job n has been sent, ``WAITPKT n`` until the status beat of job n
+has been accepted, and ``ARRIVALS hold`` or ``ARRIVALS go`` stops or resumes the
+arrival of new jobs (``ARRIVALS go n`` up to job n - 1 only). A case names in ``aims`` the least count of each profile event it
+must see, and ``check_flow.py`` prints the counts and fails below them:
+
+==========================  ===========================================================
+event                       counted for
+==========================  ===========================================================
+``bad_before_commit``       a job that ends BAD_PROFILE on a slot that a commit of the
+                            trace makes valid later
+``decode_after_commit``     a job that decodes with a profile committed in the trace
+``refused_live``            a write answered SLVERR because a job references its slot
+``refused_by_bad_profile``  such a write whose slot is held only by jobs that ended
+                            BAD_PROFILE and wait for their status beats
+``accepted_after_status``   the first write answered OKAY on a slot after a
+                            ``refused_live`` refusal there
+``refused_committing``      a write answered SLVERR because its slot or, for a commit,
+                            another slot is committing
+``profile_change``          two jobs in a row on one slot that decode with different
+                            profiles
+==========================  ===========================================================
 
 A written register value counts from the cycle of the write's BVALID, two cycles after
 its acceptance, and the model keeps the enable, both timer limits, the offsets and the
@@ -468,6 +533,18 @@ cycle after the queue has emptied, which waits for the decode packet, a decision
 own Y with no packet before it, which still goes first, and 32 beats behind a packet
 with ready held high, which leave the next decision at its own Y, and 40 beats
 behind a packet, of which the run takes 32 before the decision.
+
+The tests of ``test_profile_slots.py`` put a profile write one cycle before a job's
+creation, in it, inside the job's life, at its status handshake and one cycle after,
+and check that a job of another slot refuses nothing and that a job that ended
+BAD_PROFILE holds its slot until its beat is accepted. They place a commit's end
+between the status reads around it, refuse a table write and a commit of another slot
+while it runs, keep a slot invalid after the commit of a broken table and give
+``PROF_TIMING`` both profiles while a second commit may be ending. On whole traces of
+one job they check that a job created before the commit's busy read ends BAD_PROFILE,
+one created after its done read decodes, one in between may do either, and one that
+finds another profile than the case decodes it with fails, together with the live jobs
+of ``PROF_STATUS`` around the creation and a case that aims at an event the trace lacks.
 
 Accuracy
 --------

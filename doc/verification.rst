@@ -518,13 +518,19 @@ checks:
   free. Y is the decode's own end decision unless the previous decode packet is still
   pending or status-only beats have been queued since its status handshake H. Then Y
   is the first cycle after H in which no status-only beat is queued;
-- a BAD_PROFILE job for every step-0 page that names a slot the setup did not commit;
+- BAD_PROFILE for every job whose slot is not valid in its creation cycle, and for
+  every other job a decode with the profile that its slot holds then, which must be the
+  one the case decoded it with. The setup's commits, and the table writes and commits of
+  the trace, give the slot's state (Profile slots in ``doc/model.rst``);
 - every counter, ``STATUS`` and the ``PACKET`` and ``PROTO_ERR`` bits of
   ``IRQ_STATUS`` exactly, at the end and after the reset, ``PROF_TIMING`` after every
-  commit, and a cleared valid bit in ``PROF_STATUS`` after a table write;
+  commit, and the valid bit, the busy bit and the live jobs of every ``PROF_STATUS``
+  read;
 - the decode settings and region tables that every decode finds in the registers
   when it takes them, which must be those the case decoded with;
-- every register access gets OKAY, every port takes its transfer in the first cycle
+- every register access gets OKAY, except a write to a profile register, which must get
+  SLVERR while a job of its slot is live or a commit runs as the Interface document
+  says, and OKAY otherwise. Every port takes its transfer in the first cycle
   after reset, and a read of ``CTRL`` in that cycle returns the reset value;
 - at least 32 live jobs at once where the case asks for it (``expect_live``), and a
   status-only packet of each tag and outcome that the case names
@@ -581,9 +587,12 @@ move. A counter
 read sees every event up to the cycle of its acceptance, each in the cycle the
 Interface document gives it.
 
-The job-flow traffic never sends a malformed page, a step-0 page for a live tag or
-one naming an invalid profile, and never writes a profile that a job references, so
-INPUT_ERROR, BAD_PROFILE, PROTO_ERR and SLVERR stay with the ``jobs_*`` cases. Aborts
+The job-flow traffic never sends a malformed page or a step-0 page for a live tag, so
+INPUT_ERROR and PROTO_ERR stay with the ``jobs_*`` cases. Pages that name an invalid
+slot and profile writes that a live job or a commit refuses come only in
+``status_only_backpressure``, ``flow_shrike`` and ``flow_wryneck``, whose writes are
+placed between jobs rather than drawn, and the reprofiles of the other cases write
+slots 2 and 3, which no job of theirs names. Aborts
 and timers land where the random traffic puts them, so the exact-cycle races of the
 simultaneous-request table are hit only by chance. Whether 32 jobs are live at once
 depends on the seed, which is why ``flow_grosbeak`` checks it.
@@ -651,10 +660,25 @@ case                            traffic
                                 the model gives (``status_only_backpressure_timeout`` does
                                 the same with a job that times out under ``WAIT_LIMIT``
                                 300)
+``flow_shrike``                 slot 2 committed during traffic and rewritten. Jobs 1 and
+                                3 name it before its first commit and end BAD_PROFILE,
+                                and a table write and a commit of slot 3 are refused while
+                                it commits. Job 5 decodes with the default profile in it,
+                                a write of ``PROF_ROWS`` and a commit are refused while
+                                job 5 is live, and after its status beat the worn profile
+                                is written and committed, so jobs 8 and 10 decode with
+                                it. The checker fails unless each of these events is seen
+``flow_wryneck``                the output held while job 4 names the empty slot 3, so
+                                a commit and a write of slot 3 are refused while its
+                                BAD_PROFILE beat waits, then the worn profile committed
+                                there for jobs 7, 9 and 10, and slot 2 written and
+                                committed while jobs of the other slots are live
 ==============================  ==========================================================
 
 In the same run each of these mixes simulated in 37 to 74 s (``flow_peregrine`` the
-longest) and generated in 21 to 50 s.
+longest) and generated in 21 to 50 s. ``flow_shrike`` and ``flow_wryneck`` were run
+alone with ``dv/tb/run_top.py --jobs 2``, outside that run, and simulated in 4 to 7 s
+and 5 s, with 16,941 and 21,156 cycles.
 
 The two ``status_only_backpressure`` cases pace their traffic instead of drawing it.
 Tags 0 to 3 arrive back to back, tag 20 follows 1,500 cycles after the start, and from

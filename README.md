@@ -374,9 +374,19 @@ the fitted valley that replaced it (see the known issues).
   checked in the flow cases and the two `status_only_backpressure` cases, and the
   32-load limit of the run only in the model tests and the proof of `vy_synd_out`,
   because no top-level case keeps beats joining a run until it reaches 32 loads.
-- The job-flow model ends a job BAD_PROFILE only when its page names a slot that the
-  setup never committed, so a profile rewritten during traffic is covered by the
-  `jobs_*` and `race_*` cases alone.
+- Profiles written during traffic are covered in the flow cases only by `flow_shrike`
+  and `flow_wryneck`, whose writes are placed between chosen jobs. The other flow cases
+  rewrite slots 2 and 3, which none of their jobs names, so their writes are never
+  refused. The job-flow model takes the end of a commit from the trace, between the
+  last `PROF_STATUS` read that shows it busy and the first that shows it done, because
+  the Interface document bounds a commit only by 20,000 cycles. A job created between
+  those reads may end BAD_PROFILE or decode, and its packet decides. The document also
+  leaves three responses open, so the model accepts OKAY or SLVERR for them: a profile
+  write executed in the cycle in which the status beat of a job of its slot is
+  accepted, a write of `PROF_COMMIT` with bit 0 clear to a slot that a job references
+  or that commits, and a write to `PROF_STATUS` or `PROF_TIMING` of such a slot. A
+  read of a profile table in a flow trace fails the check, because the model does not
+  place the table writes it holds back.
 - The exact cycles of status-only beats and read requests are checked on every beat
   and request of the `flow_*` cases, which go through the job-flow checker. The
   `jobs_*` and `race_*` cases leave no port trace for it, so `race_irq_packet`,
