@@ -662,12 +662,13 @@ case                            traffic
                                 300)
 ``flow_shrike``                 slot 2 committed during traffic and rewritten. Jobs 1 and
                                 3 name it before its first commit and end BAD_PROFILE,
-                                and a table write and a commit of slot 3 are refused while
-                                it commits. Job 5 decodes with the default profile in it,
-                                a write of ``PROF_ROWS`` and a commit are refused while
-                                job 5 is live, and after its status beat the worn profile
-                                is written and committed, so jobs 8 and 10 decode with
-                                it. The checker fails unless each of these events is seen
+                                and a table write of slot 2 and a commit of slot 3 are
+                                refused while slot 2 commits. Job 5 decodes with the
+                                default profile there, a write of ``PROF_ROWS`` and a
+                                commit are refused while job 5 is live, and after its
+                                status beat the worn profile is written and committed,
+                                so jobs 8 and 10 decode with it. The checker fails
+                                unless each of these events is seen
 ``flow_wryneck``                the output held while job 4 names the empty slot 3, so
                                 a commit and a write of slot 3 are refused while its
                                 BAD_PROFILE beat waits, then the worn profile committed
