@@ -522,15 +522,21 @@ checks:
   pending or status-only beats have been queued since its status handshake H. Then Y
   is the first cycle after H in which no status-only beat is queued, or the cycle
   after the 32nd load since H if that comes first;
-- a BAD_PROFILE job for every step-0 page that names a slot the setup did not commit,
-  and an INPUT_ERROR job that ends in its creation cycle for every step-0 page of one
+- BAD_PROFILE for every job whose slot is not valid in its creation cycle, and for
+  every other job a decode with the profile that its slot holds then, which must be the
+  one the case decoded it with. The setup's commits, and the table writes and commits of
+  the trace, give the slot's state (Profile slots in ``doc/model.rst``);
+- an INPUT_ERROR job that ends in its creation cycle for every step-0 page of one
   beat;
 - every counter, ``STATUS`` and the ``PACKET`` and ``PROTO_ERR`` bits of
   ``IRQ_STATUS`` exactly, at the end and after the reset, ``PROF_TIMING`` after every
-  commit, and a cleared valid bit in ``PROF_STATUS`` after a table write;
+  commit, and the valid bit, the busy bit and the live jobs of every ``PROF_STATUS``
+  read;
 - the decode settings and region tables that every decode finds in the registers
   when it takes them, which must be those the case decoded with;
-- every register access gets OKAY, every port takes its transfer in the first cycle
+- every register access gets OKAY, except a write to a profile register, which must get
+  SLVERR while a job of its slot is live or a commit runs as the Interface document
+  says, and OKAY otherwise. Every port takes its transfer in the first cycle
   after reset, and a read of ``CTRL`` in that cycle returns the reset value;
 - at least 32 live jobs at once where the case asks for it (``expect_live``), a
   status-only packet of each tag and outcome that the case names
@@ -589,11 +595,13 @@ move. A counter
 read sees every event up to the cycle of its acceptance, each in the cycle the
 Interface document gives it.
 
-The random job-flow traffic never sends a malformed page, a step-0 page for a live
-tag or one naming an invalid profile, and never writes a profile that a job
-references. Only the paced ``status_only_*`` cases send step-0 pages that name the
-empty slot 3 or have a single beat, so PROTO_ERR, SLVERR and the other forms of
-INPUT_ERROR stay with the ``jobs_*`` cases. Aborts
+The random job-flow traffic never sends a malformed page or a step-0 page for a live
+tag. Only the paced ``status_only_*`` cases send step-0 pages of a single beat, so
+PROTO_ERR and the other forms of INPUT_ERROR stay with the ``jobs_*`` cases. Pages
+that name an invalid slot and profile writes that a live job or a commit refuses
+come only in the ``status_only_*`` cases, ``flow_shrike`` and ``flow_wryneck``, whose
+writes are placed between jobs rather than drawn, and the reprofiles of the other
+cases write slots 2 and 3, which no job of theirs names. Aborts
 and timers land where the random traffic puts them, so the exact-cycle races of the
 simultaneous-request table are hit only by chance. Whether 32 jobs are live at once
 depends on the seed, which is why ``flow_grosbeak`` checks it.
@@ -669,10 +677,26 @@ case                            traffic
                                 (``status_only_run_limit_short`` does the same twice with
                                 one-beat step-0 pages that end INPUT_ERROR and output
                                 ready held high through each run)
+``flow_shrike``                 slot 2 committed during traffic and rewritten. Jobs 1 and
+                                3 name it before its first commit and end BAD_PROFILE,
+                                and a table write of slot 2 and a commit of slot 3 are
+                                refused while slot 2 commits. Job 5 decodes with the
+                                default profile there, a write of ``PROF_ROWS`` and a
+                                commit are refused while job 5 is live, and after its
+                                status beat the worn profile is written and committed,
+                                so jobs 8 and 10 decode with it. The checker fails
+                                unless each of these events is seen
+``flow_wryneck``                the output held while job 4 names the empty slot 3, so
+                                a commit and a write of slot 3 are refused while its
+                                BAD_PROFILE beat waits, then the worn profile committed
+                                there for jobs 7, 9 and 10, and slot 2 written and
+                                committed while jobs of the other slots are live
 ==============================  ==========================================================
 
 In the same run each of these mixes simulated in 37 to 74 s (``flow_peregrine`` the
-longest) and generated in 21 to 50 s.
+longest) and generated in 21 to 50 s. ``flow_shrike`` and ``flow_wryneck`` were run
+alone with ``dv/tb/run_top.py --jobs 2``, outside that run, and simulated in 4 to 7 s
+and 5 s, with 16,941 and 21,156 cycles.
 
 The two ``status_only_backpressure`` cases pace their traffic instead of drawing it.
 Tags 0 to 3 arrive back to back, tag 20 follows 1,500 cycles after the start, and from

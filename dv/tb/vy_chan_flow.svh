@@ -22,6 +22,8 @@ flow_request_t flow_requests[$];
 int flow_job_of_tag[NumTags] = '{default: -1};
 bit flow_tag_blocked[NumTags] = '{default: 0};
 int flow_next_job = 0;
+int flow_arrived = 0;
+int flow_arrival_limit = -1;
 longint flow_next_arrival = 0;
 int flow_resets = 0;
 bit flow_hold_arrivals = 0;
@@ -141,6 +143,7 @@ function automatic bit flow_arrival_due();
   int timed = get_knob("timed_job", -1);
   int backlog = get_knob("arrival_backlog", 0);
   if (flow_next_job >= jobs.size() || flow_hold_arrivals || cycle < flow_next_arrival) return 1'b0;
+  if (flow_arrival_limit >= 0 && flow_next_job >= flow_arrival_limit) return 1'b0;
   if (flow_arrivals_over()) return 1'b0;
   if (flow_next_job == timed && cycle < flow_start + get_knob("timed_after", 0)) return 1'b0;
   if (backlog > 0 && flow_next_job > timed && flow_backlog() >= backlog) return 1'b0;
@@ -263,6 +266,7 @@ task automatic flow_arrive();
   flow_job_of_tag[tag] = job;
   flow_send_page(jobs[job].pages[0], flow_header(job, 0, 0, epoch), job, done,
                  jobs[job].first_beats);
+  flow_arrived = job + 1;
   if (percent("arrival_long_percent"))
     flow_next_arrival = cycle + longint'(rnd_range(rng_flow, 1, get_knob("arrival_long_max", 1)));
   else flow_next_arrival = cycle + longint'(rnd_range(rng_flow, 0, get_knob("arrival_gap_max", 0)));
