@@ -136,9 +136,10 @@ if {$whole_block} {
   # joins the nets on either side into one path of one cycle, and the period is split
   # along the longest such chain, about equally between the units on it. An input
   # takes the share of the units ahead of it and an output the share of those after
-  # it, and the two sides of every net add up to the period. The chains were traced
-  # from the RTL of every unit and the top's connections, and must be traced again
-  # when a unit gains a combinational path between two ports.
+  # it, and the two sides of every net add up to the period. A budget covers a whole
+  # bus, so bits of it on shorter chains get less than their equal share.
+  # make budget-check traces the chains from the RTL and fails on a net that does not
+  # add up.
   switch -- $design {
     vy_regs {
       # Abort request, first of six units to vy_cnp_lane_pipe
@@ -203,7 +204,7 @@ if {$whole_block} {
     }
     vy_synd_dec {
       vy_in 33 rd_edge_i
-      vy_in 60 {end_dpar_i end_emit_i}
+      vy_in 60 {end_dpar_i end_emit_i end_valid_i}
       vy_in 67 {rd_valid_i upd_valid_i}
       # Buffer read of vy_synd_out, at the end of the end-decision chain
       vy_in 80 {buf_col_i buf_re_i}
