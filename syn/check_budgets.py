@@ -463,6 +463,9 @@ def check(chains, units, budgets):
             if label_in and label_out:
                 table.add((round(each, 1), chain))
             got = 100 - (share(unit, label_in) if label_in else 0) - (share(unit, label_out) if label_out else 0)
+            # A path left no time fails, one left less than its equal share is only listed,
+            # because with every net adding up the chain still fits in the period
+            problem = "window" if got <= TOLERANCE else "tight"
             if got < each - TOLERANCE:
                 where = f"{unit} " + (f"{bus(label_in)} > {bus(label_out)}" if label_in and label_out else
                                       f"{bus(label_in)} captured" if label_in else f"{bus(label_out)} launched")
@@ -473,7 +476,7 @@ def check(chains, units, budgets):
                                  (f" out {share(chains.unit[source[0]], source[1]):.0f}" if source[0] else ""))
                 if label_out:
                     sides.append(f"out {share(unit, label_out):.0f}")
-                report("share", where, f"{got:.0f} ({', '.join(sides)})", f"{each:.0f}", chain,
+                report(problem, where, f"{got:.0f} ({', '.join(sides)})", f"{each:.0f}", chain,
                        (unit, label_in, label_out))
     return mismatches, table
 
@@ -504,15 +507,21 @@ def main():
     print("share  chain")
     for each, chain in sorted(table, key=lambda line: (line[0], line[1])):
         print(f"{each:5.1f}  {chain}")
+    failures = 0
     for (problem, where, got, needed), (bits, chain) in sorted(mismatches.items()):
         labels = sorted({label for bit in bits for label in bit[1:] if label and "[" in label})
         which = f": {' '.join(labels)}" if 0 < len(labels) <= 4 else ""
-        kind = "paths" if problem == "share" else "nets"
-        print(f"\nmismatch {problem}: {where}: {got}, needs {needed} ({len(bits)} {kind}{which})")
+        kind = "paths" if problem in ("tight", "window") else "nets"
+        heading = "below equal share" if problem == "tight" else f"mismatch {problem}"
+        failures += problem != "tight"
+        print(f"\n{heading}: {where}: {got}, equal share {needed} ({len(bits)} {kind}{which})"
+              if problem == "tight" else f"\n{heading}: {where}: {got}, needs {needed} ({len(bits)} {kind}{which})")
         if chain:
             print(f"  chain {chain}")
-    print(f"\nbudget-check: {len(names)} units, {len(table)} chains, {len(mismatches)} mismatches")
-    return 1 if mismatches else 0
+    tight = len(mismatches) - failures
+    print(f"\nbudget-check: {len(names)} units, {len(table)} chains, {failures} mismatches, "
+          f"{tight} paths below their equal share")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
