@@ -192,7 +192,7 @@ on the same RTL.
 | `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. A run was started and stopped at the end of the working time. It has never been laid out to the end, and the two misses under earlier constraints are in the known issues | `make pnr PNR_UNITS=vy_rrc` |
 | `vy_ecn` (one ECN of the check-node lane, with its selector) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 14,967 cells on a 3,946 um2 die at 50 % utilization, 0 unrouted nets, 0 router DRC violations, 118 hold buffers, setup +286.7 ps (WC) and +484.9 ps (BC), hold +46.3 ps (WC) and +2.1 ps (BC), recovery of `rst_ni` +1,158.8 and +1,100.3 ps, removal +108.8 and +172.9 ps, clock tree 155.7 to 193.7 ps at WC, 35 minutes, 7.3 GiB, with AO221 and AO32 left out. The first attempt, with the stock hold repair, routed clean as well and missed hold at BC by 18.2 ps | `make pnr PNR_UNITS=vy_ecn` |
 | `vy_cnp_lane_pipe` (the lane's own logic: entry multiply, delay lines, buffer controls and macros, exit divide) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.9 ps at best: 4,827 cells and 4 macros on 5,095 um2, 0 unrouted nets, 0 router DRC violations, 157 hold buffers, setup +180.7 ps (WC) and +222.9 ps (BC), hold +40.3 ps (WC) and -3.9 ps (BC), recovery of `rst_ni` +1,009.9 and +1,033.5 ps, removal +135.6 and +194.4 ps, clock tree 147.1 to 193.4 ps at WC, 11 minutes, 3.1 GiB. The miss is at the output `fwd_ecn_b_o`, launched straight from a flop on a BC tree of 84 ps, so it changes 151.1 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by 21.2 ps | `make pnr PNR_UNITS=vy_cnp_lane_pipe` |
-| `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed in its one attempt under the unit budgets: the flow stopped at clock tree synthesis, where the hold repair reached its buffer limit with 720 buffers and left -99.8 ps (TNS -20.5 ns) at 440 endpoints, the data pins of the macros fed straight from the input ports. With a minimum input delay of 0 the inputs change at the port clock's 155 ps, ahead of the macros' WC tree and their 50 ps hold time. No second attempt was run. Under the earlier constraints, with a 5 % minimum, it routed clean with no negative slack (3,610 cells) | `make pnr PNR_UNITS=vy_mem_bank` |
+| `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 4,673 cells and 11 macros on an 11,893 um2 die at 37 % utilization, 0 unrouted nets, 0 router DRC violations, 1,084 hold buffers, setup +157.3 ps (WC) and +240.2 ps (BC), hold +48.9 ps (WC) and +47.5 ps (BC), clock tree 200.7 to 207.7 ps at WC, 17 minutes, 4.3 GiB. It has no flop with an asynchronous clear, so no recovery or removal check. The macro data pins fed straight from the inputs need chains of hold buffers, so its repairs may insert more than the stock fifth of the instances (`syn/hold_buffers.tcl`). The first attempt stopped at clock tree synthesis, where the repair reached that limit with 720 buffers and -99.8 ps left | `make pnr PNR_UNITS=vy_mem_bank` |
 | `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. A run was started and stopped at the end of the working time. Under the earlier constraints it routed clean with no negative slack on its second attempt (21,411 cells) | `make pnr PNR_UNITS=vy_sched` |
 | `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out to the end | `make pnr PNR_UNITS=vy_mem_pipe` |
 | `vy_rotate_write` (`vy_rotate` at `Width` 112, `Reverse` 1, the write rotator) on a 120 um square die | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out to the end | `make pnr PNR_UNITS=vy_rotate_write` |
@@ -315,9 +315,7 @@ the fitted valley that replaced it (see the known issues).
   `vy_vnp_seq`, `vy_ecn`, `vy_vnp_lane`, `vy_sel6of16` and `vy_synd_dec` route clean
   with no negative slack. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC
   by 3.9 and 3.1 ps after two attempts each, at outputs launched straight from a flop
-  on a tree shorter than the port clock's 155 ps. `vy_mem_bank` stopped at clock tree
-  synthesis in its one attempt, with -99.8 ps of hold left at the macro data pins that
-  its inputs feed directly and the repair at its buffer limit. `vy_regs`,
+  on a tree shorter than the port clock's 155 ps. `vy_regs`,
   `vy_sched`, `vy_rrc`, `vy_ingest_llr`, `vy_mem_pipe`, both rotators, `vy_synd_acc`
   and `vy_synd_prod` were not laid out under these budgets, for want of layout time,
   and `vy_rrc`, `vy_mem_pipe`, both rotators and `vy_synd_prod` have never been laid
@@ -332,7 +330,7 @@ the fitted valley that replaced it (see the known issues).
   trees of the units at WC and at BC, so a unit whose own tree is shorter launches its
   outputs before the edge its neighbours assume (`vy_cnp_lane_pipe` below), and with a
   minimum input delay of 0 an input that feeds a macro directly must be held by the
-  unit's own repair, which ran out of buffers in `vy_mem_bank`. The chains of
+  unit's own repair, with chains of hold buffers (1,084 in `vy_mem_bank`). The chains of
   combinational paths through several units were traced by hand and are checked
   against the RTL by `make budget-check`. The longest, an abort request from `vy_regs`
   through `vy_rrc`, `vy_sched`, `vy_vnp_seq` and `vy_cnp_seq` to `vy_cnp_lane_pipe`,
