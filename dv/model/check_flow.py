@@ -10,11 +10,41 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from vy_model.jobflow import FlowModel  # noqa: E402
+from vy_model.jobflow import NEVER, OUTCOME_NAMES, FlowModel  # noqa: E402
 from vy_model.profiles import load as load_profile  # noqa: E402
 from vy_model.regmap import REG  # noqa: E402
 
 SHOWN = 30
+
+
+def check_same_end(model, groups):
+    """Every group of plan jobs must end in one cycle, each with its own outcome, so
+    that an aimed case cannot miss its coincidence unnoticed. A job given with a third
+    field must end that many cycles after the others. Returns the proof lines."""
+    jobs = {job.plan: job for job in model.jobs}
+    proof = []
+    for group in groups:
+        ends = []
+        for plan, name, *later in group:
+            job = jobs.get(plan)
+            if job is None or not job.allowed:
+                model.error(f"same end: job {plan} has no end in the model")
+                continue
+            outcome = OUTCOME_NAMES[job.allowed[0][0]]
+            lo, hi = job.end_window
+            if outcome != name or lo != hi or lo >= NEVER:
+                model.error(f"same end: job {plan} (tag {job.tag}) ends {outcome} at cycle "
+                            f"{lo if lo < NEVER else 'never'}, the case aims at {name} in one exact cycle")
+                continue
+            ends.append((lo, plan, job.tag, name, later[0] if later else 0))
+        if len(ends) != len(group):
+            continue
+        text = ", ".join(f"job {plan} tag {tag} {name} at {end}" for end, plan, tag, name, _ in ends)
+        if len({end - delay for end, _, _, _, delay in ends}) != 1:
+            model.error(f"same end: {text}, not in one cycle")
+        else:
+            proof.append(f"same end: {text}")
+    return proof
 
 
 def main():
@@ -36,9 +66,12 @@ def main():
     model = FlowModel(config, decisions, profiles, REG)
     model.load_trace(trace.read_text().splitlines())
     model.run()
+    proof = check_same_end(model, config.get("same_end", []))
 
     for note in model.notes:
         print(f"note: {note}")
+    for line in proof:
+        print(line)
     for text in model.errors[:SHOWN]:
         print(f"ERROR {text}")
     if len(model.errors) > SHOWN:

@@ -226,6 +226,8 @@ class FlowCase:
             lines.append(f"R {REG['REG_PROF_TIMING'](slot):04x}")
             events.append((int(self.rng.integers(2000, span)), lines))
         events += self.profile_actions()
+        for due, tag in self.spec.get("abort_at", []):
+            events.append((due, [f"W {REG['REG_ABORT']:04x} {tag:08x}"]))
         for due, cycles in self.spec.get("hold_requests", []):
             events.append((due, [f"HOLDREQ {cycles}"]))
         for phase in self.spec.get("out_phases", []):
@@ -332,6 +334,10 @@ class FlowCase:
                   for j in self.jobs],
         )
 
+    def same_end(self):
+        """Groups of jobs that the case aims to end in one cycle, for the checker"""
+        return {"same_end": self.spec["same_end"]} if "same_end" in self.spec else {}
+
     def decisions(self):
         return {f"j{j['index']}s{s}": d["decisions"] for j in self.jobs for s, d in j["decodes"].items()}
 
@@ -347,7 +353,7 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     for name, lines in case.files().items():
         (args.out / name).write_text("".join(line + "\n" for line in lines))
-    (args.out / "model.json").write_text(json.dumps(case.model()) + "\n")
+    (args.out / "model.json").write_text(json.dumps({**case.model(), **case.same_end()}) + "\n")
     np.savez_compressed(args.out / "decisions.npz", **case.decisions())
 
     ends = {}

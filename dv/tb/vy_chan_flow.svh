@@ -4,7 +4,8 @@ typedef enum int {
   FateNormal = 0,
   FateErrorBefore = 1,
   FateErrorAfter = 2,
-  FateLost = 3
+  FateLost = 3,
+  FateShort = 4
 } fate_e;
 
 typedef struct {
@@ -96,6 +97,10 @@ function automatic void flow_accept(rd_req_t request);
       ))
     entry.fate = FateLost;
   else entry.fate = FateNormal;
+  // A fate knob of the tag overrides the draw, so that an aimed case can pick the end
+  // of each job
+  if (knob.exists($sformatf("fate_tag%0d", entry.tag)))
+    entry.fate = fate_e'(get_knob($sformatf("fate_tag%0d", entry.tag), 0));
   if (percent("serve_long_percent"))
     entry.due = cycle + longint'(rnd_range(rng_flow, 1, get_knob("serve_long_max", 1)));
   else entry.due = cycle + longint'(rnd_range(rng_flow, 1, get_knob("serve_delay_max", 1)));
@@ -239,18 +244,29 @@ task automatic flow_serve(flow_request_t request);
   int pages = page_count(request.step);
   int send = pages;
   bit done = 1'b1;
-  if (request.fate == FateErrorBefore) send = int'(rnd_range(rng_flow, 0, pages - 1));
+  if (request.fate == FateErrorBefore) begin
+    send = int'(rnd_range(rng_flow, 0, pages - 1));
+    if (get_knob("err_before_pages", -1) >= 0)
+      send = get_knob("err_before_pages", 0) < pages ? get_knob("err_before_pages", 0) : pages - 1;
+  end
   if (request.fate == FateLost && !percent("late_pages_percent")) send = 0;
+  // Only a fate knob picks a short read, whose missing pages make the next page an
+  // input error
+  if (request.fate == FateShort) send = get_knob("short_pages", 1);
   if (request.job < 0 || jobs[request.job].pages[first_page(request.step)] < 0) send = 0;
   for (int k = 0; k < send && done; k++) begin
     flow_send_page(jobs[request.job].pages[first_page(request.step)+k], flow_header(
                    request.job, request.step, k, request.epoch), request.job, done);
   end
 
-  // An error before the last page must reach the block before any other page
+  // An error before the last page must reach the block before any other page. An
+  // error with no page before it can wait err_before_delay cycles, and other pages go
+  // on meanwhile, so that an aimed case can place it.
   if (request.fate == FateErrorBefore) begin
-    flow_queue_response(request.tag, 1'b1, request.epoch, cycle);
-    while (flow_tag_blocked[request.tag]) @(negedge clk_i);
+    flow_queue_response(request.tag, 1'b1, request.epoch,
+                        cycle + longint'(send == 0 ? get_knob("err_before_delay", 0) : 0));
+    if (send > 0 || get_knob("err_before_delay", 0) == 0)
+      while (flow_tag_blocked[request.tag]) @(negedge clk_i);
   end else begin
     flow_queue_response(request.tag, request.fate == FateErrorAfter, request.epoch,
                         cycle + longint'(rnd_range(rng_flow, 0, get_knob("rsp_delay_max", 0))));
