@@ -618,6 +618,7 @@ class FlowModel:
         self.error_cycles = {rsp["cycle"] for rsp in self.closed.values() if rsp["error"]}
         self.discard_requests = []
         self.end_decisions = set()
+        self.intrusions = []
         for page in self.pages:
             page.convert = page.ready = page.discarded = None
         queue = []
@@ -873,6 +874,9 @@ class FlowModel:
         for s, rsp in job.responses:
             if s == step and rsp["error"]:
                 events.append((rsp["cycle"], 1, READ_ERROR))
+        intrusion = self.intrusion(pages[:count], count)
+        if intrusion < NEVER:
+            events.append((intrusion, 1, INPUT_ERROR))
         # A reset removes the job while it waits
         era_end = min((r for r in self.resets if r > job.created), default=NEVER)
         complete = NEVER if complete >= era_end else complete
@@ -894,6 +898,8 @@ class FlowModel:
             return complete
 
         ended, _, outcome = events[0]
+        if outcome == INPUT_ERROR:
+            self.intrusions.append(ended)
         job.allowed = [(outcome, step, None)]
         job.end_window = span(ended)
         job.load_ends[step] = ended
@@ -903,6 +909,19 @@ class FlowModel:
             if page.taken_first > drop_after:
                 self.counters["page_drop"].add(page.dropped)
         return None
+
+    def intrusion(self, pages, count):
+        """End of a read that stopped short: the first cycle, with the block enabled, in
+        which the first beat of a later page of another read waits in the input register.
+        Other input errors are not modelled."""
+        if not 0 < len(pages) < count:
+            return NEVER
+        after = pages[-1].last
+        first = min((p.first for p in self.pages if p.first > after), default=NEVER)
+        if first >= NEVER:
+            return NEVER
+        waits = np.flatnonzero(self.enabled[first + schedule.T_IN:])
+        return first + schedule.T_IN + int(waits[0]) if len(waits) else NEVER
 
     def late_responses(self, job, step, complete):
         for s, rsp in job.responses:
@@ -949,6 +968,9 @@ class FlowModel:
             stall[page.taken_last + 1:min(end + 1, last)] = True
         for (plan, step), cycle in self.discard_cycles.items():
             if self.discard_kinds.get((plan, step)) == "loading" and cycle < last:
+                stall[cycle] = True
+        for cycle in self.intrusions:
+            if cycle < last:
                 stall[cycle] = True
         return stall
 
