@@ -306,7 +306,12 @@ E + 4 on, and a case can name the tags whose status-only packets it needs for th
 check (``status_only_tags``). The model counts the runs that end at the 32nd load
 with a beat still queued and the next end decision held, and a case can ask for a
 number of them (``expect_limited_runs``). A job whose step-0 page has a single beat
-ends INPUT_ERROR at its creation. Other short pages are reported as errors,
+ends INPUT_ERROR at its creation. A read of step 1 or 2 that stops after some of its
+pages ends INPUT_ERROR in the first cycle, with the block enabled, in which the first
+beat of a later page waits in the input register, and that cycle is an input stall
+for the read timers. A case can name groups of jobs that must end in one cycle
+(``same_end``), which ``check_flow.py`` checks on the model's ends. Other short pages
+are reported as errors,
 because the replay does not follow an abort or timer that meets such a page before its
 TLAST. A request reaches the head of the
 queue in Q + 2, or in the cycle after the one ahead of it leaves, and it leaves when
@@ -395,8 +400,9 @@ conversion start for the table).
 
 ``READ_TIMEOUT`` counts the cycles in which the input neither stalls nor loads a page
 of another job. The stalls are the cycles with ``CTRL.enable`` clear, the cycles from
-the one after a read completes to C + 143 of its conversion (or to its discard), and
-the cycle in which a loading read is discarded. A page loads from the cycle after the
+the one after a read completes to C + 143 of its conversion (or to its discard), the
+cycle in which a loading read is discarded and the cycle in which a short read ends
+INPUT_ERROR. A page loads from the cycle after the
 block takes its first beat (that cycle too for strobe 0) to the cycle of its last
 beat, or of the end of its job. None of this shows at the ports while the input
 register is empty, but all of it follows from the replay, whose conversion starts in

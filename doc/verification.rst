@@ -469,6 +469,12 @@ The testbench answers the block as a channel controller would, from seeded choic
 - where a case asks for it, step-0 pages that name the empty slot 3 or are cut to a
   single beat, set for every job of a tag with ``tag_overrides`` (for example
   ``{"5": {"first_beats": 1}}``);
+- where a case asks for it, one fate for every read of a tag in place of the draw
+  (``fate_tag12`` set to 1 for an error before the last page, 3 for a lost read or 4
+  for a short read that stops after ``short_pages`` pages and is answered without an
+  error), the pages sent before such an error (``err_before_pages``), a delay of an
+  error that follows no page (``err_before_delay``, during which other pages go on),
+  and an ``ABORT`` of one tag at a given cycle (``abort_at``);
 - a reset under traffic, followed by an access on every port in the first cycle after
   it (the new ``CTRL.epoch`` on AW and W, a read on AR, a stale response and a stale
   page), a reload of the firmware and more traffic.
@@ -527,7 +533,9 @@ checks:
   one the case decoded it with. The setup's commits, and the table writes and commits of
   the trace, give the slot's state (Profile slots in ``doc/model.rst``);
 - an INPUT_ERROR job that ends in its creation cycle for every step-0 page of one
-  beat;
+  beat, and an INPUT_ERROR job for every read of step 1 or 2 that stops short, ending
+  in the first enabled cycle in which the first beat of a later page waits in the
+  input register;
 - every counter, ``STATUS`` and the ``PACKET`` and ``PROTO_ERR`` bits of
   ``IRQ_STATUS`` exactly, at the end and after the reset, ``PROF_TIMING`` after every
   commit, and the valid bit, the busy bit and the live jobs of every ``PROF_STATUS``
@@ -543,6 +551,9 @@ checks:
   (``status_only_tags``), and as many runs of status-only beats ended by the 32-load
   limit as the case asks for (``expect_limited_runs``). A run counts only when a beat
   is still queued after its 32nd load and the next end decision has been held by it.
+- for every group of jobs that a case names in ``same_end``, the named outcome of
+  each and one end cycle for all of them in the model's replay (a job given with a
+  third field must end that many cycles after the others).
 
 Both timing rules were shown to catch a one-cycle move of the RTL, on copies with the
 RTL assertions compiled out so that only the port checks could see it. A status-only
@@ -596,14 +607,16 @@ read sees every event up to the cycle of its acceptance, each in the cycle the
 Interface document gives it.
 
 The random job-flow traffic never sends a malformed page or a step-0 page for a live
-tag. Only the paced ``status_only_*`` cases send step-0 pages of a single beat, so
-PROTO_ERR and the other forms of INPUT_ERROR stay with the ``jobs_*`` cases. Pages
-that name an invalid slot and profile writes that a live job or a commit refuses
-come only in the ``status_only_*`` cases, ``flow_shrike`` and ``flow_wryneck``, whose
-writes are placed between jobs rather than drawn, and the reprofiles of the other
-cases write slots 2 and 3, which no job of theirs names. Aborts
-and timers land where the random traffic puts them, so the exact-cycle races of the
-simultaneous-request table are hit only by chance. Whether 32 jobs are live at once
+tag. Only the paced ``status_only_*`` cases send step-0 pages of a single beat, and
+only the ``same_end_*`` cases send short reads, so PROTO_ERR and the other forms of
+INPUT_ERROR stay with the ``jobs_*`` cases. Pages that name an invalid slot and
+profile writes that a live job or a commit refuses come only in the
+``status_only_*`` and ``same_end_*`` cases, ``flow_shrike`` and ``flow_wryneck``, whose
+writes and pages are placed rather than drawn, and the reprofiles of the other cases
+write slots 2 and 3, which no job of theirs names. In the random mixes aborts and
+timers land where the traffic puts them, so the exact-cycle races of the
+simultaneous-request table are hit only by chance. The ``same_end_*`` cases below aim
+at one of them, jobs that end in the same cycle. Whether 32 jobs are live at once
 depends on the seed, which is why ``flow_grosbeak`` checks it.
 
 ``make test`` runs ``flow_finch`` (aborts, reprofiles, back-pressure, ``READ_TIMEOUT``),
@@ -730,6 +743,76 @@ of the first run is presented while the decode packet is pending, and at 33 or w
 a limit the 33rd beat is expected ahead of the decode packet. ``status_only_run_limit``
 simulated in 5 to 10 s and ``status_only_run_limit_short`` in 2 to 3 s on the shared
 machine, and each generated in under 25 s.
+
+Jobs that end in the same cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Status-only packets of jobs that end in one cycle leave lowest tag first, whatever
+ended each job. The ``same_end_*`` cases end two or three jobs in one cycle E by
+different causes and let the job-flow model check every status-only beat, request and
+decode packet around it. They pace their traffic like the ``status_only_backpressure``
+cases. Every decode runs one iteration. The jobs ahead of the timed one arrive back to
+back, and all but one fail their step-0 decode and request step 1, each read with the
+fate that the case gives its tag. The remaining one decodes and gives the decode packet
+near E. The step-0 page of the timed job starts at a set cycle of the traffic. The
+causes are placed as follows:
+
+- BAD_PROFILE, by the timed job's page naming the empty slot 3, created in E;
+- TIMEOUT, by ``READ_TIMEOUT`` or ``WAIT_LIMIT`` on a lost read;
+- READ_ERROR, by an error response with no page before it, held back by
+  ``err_before_delay`` and in two cases by a request port held low (``hold_requests``);
+- INPUT_ERROR, by a short read whose job ends when the timed job's page starts, its
+  first beat waiting in the input register in E;
+- ABORTED, by an ``ABORT`` of a tag whose job waits for its lost read (``abort_at``).
+
+A timer never expires in a cycle in which an error response closes a request, and
+BAD_PROFILE and INPUT_ERROR both need the input in E, so TIMEOUT with READ_ERROR and
+BAD_PROFILE with INPUT_ERROR cannot end in one cycle. ``same_end_error_timer`` runs the
+first pair anyway, with the ``READ_TIMEOUT`` that expires in E in ``same_end_three``,
+and checks that the timer expires one cycle after the error.
+
+Each case names its jobs in ``same_end``, and the checker fails it unless the model
+ends them in one cycle with the named outcomes. A stimulus one cycle off fails it, as
+the cases showed while their cycles were chosen, and so does a later change of the
+model that moves one of the ends. Every pair of causes that can meet does so in some
+case, and each pair but INPUT_ERROR with READ_ERROR meets once with either cause on the
+lower tag. The cycles below are those of the RTL run:
+
+===================================  ===========================================  ============================================
+case                                 jobs that end in E (tag, outcome)            output around E
+===================================  ===========================================  ============================================
+``same_end_profile_timeout``         4 BAD_PROFILE, 12 TIMEOUT (E = 1,780)        ready high, a decode packet pending from
+                                                                                  1,753 to its status handshake H = 1,819,
+                                                                                  beats of tags 4 and 12 in H + 2 and H + 3
+``same_end_error_profile``           2 READ_ERROR, 21 BAD_PROFILE (E = 1,745)     ready low from 1,700 to 1,800, the beat of
+                                                                                  tag 2 loaded in E + 4 and the next decode's
+                                                                                  end decision in E + 8 going ahead of the
+                                                                                  beat of tag 21
+``same_end_three``                   9 ABORTED, 16 BAD_PROFILE, 30 TIMEOUT        ready low from 2,100 to 2,300, the three
+                                     (E = 2,150)                                  beats in tag order behind a decode packet
+                                                                                  decided in E - 6
+``same_end_three_reversed``          2 TIMEOUT, 13 BAD_PROFILE, 29 ABORTED        ready high, beats of tags 2 and 13 loaded in
+                                     (E = 2,138)                                  E + 4 and E + 5, the end decision in E + 6
+                                                                                  going ahead of the beat of tag 29
+``same_end_error_timer``             9 READ_ERROR, 16 BAD_PROFILE (E = 2,150),    as ``same_end_three``
+                                     30 TIMEOUT in E + 1
+``same_end_input_timeout``           3 TIMEOUT, 26 INPUT_ERROR (E = 2,200)        ready high with a chance of 30 %, a decode
+                                                                                  packet pending from 2,144 to 2,308
+``same_end_input_abort``             4 INPUT_ERROR, 15 TIMEOUT under              ready high with a chance of 50 %, a decode
+                                     ``WAIT_LIMIT``, 27 ABORTED (E = 2,560)       packet pending from 2,535 to 2,653
+``same_end_profile_abort_error``     1 BAD_PROFILE, 10 ABORTED, 22 READ_ERROR     ready low from 2,140 to 2,250, the three
+                                     (E = 2,150)                                  beats behind a decode packet decided in
+                                                                                  E - 6
+``same_end_error_abort_input``       3 READ_ERROR, 12 ABORTED, 25 INPUT_ERROR     ready high, a decode packet pending from
+                                     (E = 2,560)                                  2,535 to H = 2,601, the three beats in
+                                                                                  H + 2 to H + 4
+===================================  ===========================================  ============================================
+
+The RTL passes all nine. Each simulated in 1 to 3 s and generated in 6 to 43 s on the
+shared machine. The cycles are set for the setup of the current firmware and the
+testbench's choices on the named seeds, so a change to either can move an end, and
+the case then fails rather than passing without its coincidence. The checker's report
+gives the model's end of every named job, from which the cycles can be set again.
 
 In ``flow_merlin`` tag 0 has a request held at the port when an abort-all ends its
 job, and the tag takes a new job before the old request leaves and is answered. The

@@ -392,9 +392,13 @@ the fitted valley that replaced it (see the known issues).
   conversion stall by one cycle changes no outcome in `flow_dunlin`, `flow_grosbeak` or
   `flow_jackdaw`, so only `race_timer_freeze` checks the freeze of a timer by another
   job's page loads and conversion at its exact expiry cycle.
-- Jobs that end in the same cycle are aimed at only through an abort of every job.
-  Elsewhere they meet only where the random traffic of the flow cases brings them
-  together, and the status-only rule is then checked on every beat.
+- Jobs that end in the same cycle by different causes are aimed at by the nine
+  `same_end_*` flow cases, in pairs and threes of BAD_PROFILE, TIMEOUT, READ_ERROR,
+  INPUT_ERROR and ABORTED, and by an abort of every job. Their cycles are set for the
+  current setup and testbench choices, so a change to either fails them until the
+  cycles are set again. They aim INPUT_ERROR only as the end of a short step-1 read
+  and ABORTED only on a job that waits for its read, so an abort that stops a decode
+  or discards a read meets another cause in one cycle only by chance.
 - The Interface document does not say whether a request whose queued cycle falls in
   the end cycle of its job is queued. The job-flow model treats it as queued, and no
   case shows the difference.
