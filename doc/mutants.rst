@@ -363,6 +363,27 @@ p07   a waiting beat is taken while the block is  ``jobs_disable``  the read of 
       disabled                                                      job created while disabled
 ====  ==========================================  ================  ======================================
 
+Two more probes check the job-flow checker on the run of status-only beats in
+``vy_synd_out`` (Status-only packets in the Interface document). They use
+``status_only_run_limit_short``, whose output ready is held high through two runs that
+reach the 32-load limit:
+
+====  ==========================================  ====================  ==================================
+id    fault                                       test                  check that must fail
+====  ==========================================  ====================  ==================================
+p08   the first load of a run counts twice, so    ``status_only_run_``  a status-only beat presented in
+      the run ends after 31 loads                 ``limit_short``       another cycle than the rule gives,
+                                                                        or too few runs ended by the limit
+p09   the run ends after 33 loads                 ``status_only_run_``  the same
+                                                  ``limit_short``
+====  ==========================================  ====================  ==================================
+
+A case with a checker leaves a port trace, which the runner writes to the mutant's own
+log folder and judges with the checker of the unchanged tree after a passing
+simulation, as ``run_top.py`` does. A run of 31 loads cannot be planted by lowering
+``RunLoads``, because the static check ``a_run_covers_tags`` of ``vy_synd_out`` then
+fails at elaboration, so p08 miscounts instead.
+
 Every case enables the block in its setup script with an empty input register, and
 the RTL raises input ready two cycles after the enable write is accepted, the latest
 cycle the testbench allows. That is why ``smoke`` catches p02 and p03. The testbench
@@ -388,6 +409,12 @@ p05   ``jobs_disable``  146    12    status beat of packet 1 (tag 2)
 p06   ``jobs_disable``  124    6     status beat of packet 0 (tag 1)
 p07   ``jobs_disable``  208    8     ``STATUS`` reads one live job, expected none
 ====  ================  =====  ====  ===============================================
+
+p08 and p09 were run with ``make mutants MUTANT_FLAGS="--only p08 p09"``, two builds at
+once. Both are killed by the checker: p08 presents the beat of tag 8 (INPUT_ERROR, job
+ended at 1772) in cycle 1865, where the rule gives 1798, and p09 presents the beat of
+tag 9 in 1799, where the rule gives 1867. Without the checker both passed the
+simulation and failed only the design's own assertion ``a_held_end_taken``.
 
 p05 passes the mid-page part of ``jobs_disable``, because the reload leaves the
 waiting beat's data in place. It is caught where the register is empty while a page

@@ -324,11 +324,11 @@ class Builder:
 
 # Vectors, made once from the unchanged model
 
-def top_generators(source):
+def top_runner(source):
     spec = importlib.util.spec_from_file_location("run_top", source / "dv" / "tb" / "run_top.py")
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
-    return module.GENERATOR, module.GENERATORS
+    return module
 
 
 def top_vectors(source, build_dir, name, timeout):
@@ -336,8 +336,13 @@ def top_vectors(source, build_dir, name, timeout):
     if not case_file.is_file():
         return None, f"no case file {case_file}"
     case = json.loads(case_file.read_text())
-    default, named = top_generators(source)
-    generator = named.get(case.get("generator"), default)
+    runner = top_runner(source)
+    generator = runner.GENERATORS.get(case.get("generator"), runner.GENERATOR)
+    # A case that leaves a port trace is judged by the unchanged checker as well
+    if "checker" in case:
+        if case["checker"] not in runner.CHECKERS:
+            return None, f"unknown checker {case['checker']}"
+        case["checker_path"] = str(runner.CHECKERS[case["checker"]])
     out = build_dir / "vectors" / name
     command = [sys.executable, str(generator), "--case", str(case_file), "--out", str(out)]
     code, output = run(command, source, timeout, build_dir / "vectors" / f"{name}.gen.log")
@@ -408,6 +413,12 @@ def run_test(binary, bench, name, vectors, seed, log, timeout, stop_early=False,
                    f"+in_gap={case.get('in_gap', 'none')}",
                    f"+out_ready={case.get('out_ready', 'high')}",
                    "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        # The vector folder is shared by every mutant, so each run writes its own trace
+        trace = log.with_suffix(".trace.txt")
+        if "checker_path" in case:
+            trace.parent.mkdir(parents=True, exist_ok=True)
+            trace.unlink(missing_ok=True)
+            command.append(f"+trace={trace}")
     else:
         path, test_seed = vectors
         command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{test_seed}",
@@ -425,6 +436,15 @@ def run_test(binary, bench, name, vectors, seed, log, timeout, stop_early=False,
         summary = next((line for line in reversed(output.splitlines())
                         if line.startswith(("PASS ", "FAIL "))), "")
         passed = code == 0 and summary.startswith("PASS ")
+        if passed and "checker_path" in case:
+            command = [sys.executable, case["checker_path"], "--vectors", str(directory), "--trace", str(trace)]
+            code, checked = run(command, binary.parent, timeout, log.with_suffix(".check.log"))
+            if code is None:
+                return "timeout", f"checker ran out of {timeout} s"
+            output += checked
+            summary = next((line for line in reversed(checked.splitlines())
+                            if line.startswith(("PASS ", "FAIL "))), "")
+            passed = code == 0 and summary.startswith("PASS ")
     else:
         match = re.search(rf"^RESULT {re.escape(name)} (PASS|FAIL) ?(.*)$", output, re.M)
         summary = match.group(0) if match else ""

@@ -166,7 +166,7 @@ on the same RTL.
 | test-plan cover points hit | all | 34 of 34 of the decoder and 28 of 28 of the tracker | `make coverage` |
 | formal proofs, bounded ones with their depth | pass | 10 of 10 pass in the CI run: 7 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out` with the run of status-only beats, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_rrc`) in 157 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
 | deliberate test mutants killed | 30 per block, half in control logic, at most 2 waived | 30 of 30 of the decoder (15 control, 15 datapath) and 30 of 30 of the tracker (15 control, 15 datapath), none waived | `make mutants` |
-| checker probes at the input port caught by the check they name | all | 7 of 7 | `make mutants` |
+| checker probes caught by the check they name | all | 7 of 7 at the input port in the CI run, and the two probes of the run of status-only beats, p08 and p09, killed by the job-flow checker when run alone | `make mutants` |
 | `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 19.8 minutes (1,185 s) for the 60 drawn mutants and the 7 probes, with five builds at once and a peak of 2.9 GiB, within the `.ci/run` below | `make mutants` |
 | CPU time of the coverage build of `tb_top` | none | 676 s with clang at `-O1`, against 2,044 s with GCC at `-Os` (Verilator's default) and the same simulation speed, on 8 cores of the shared machine at a load of 15 to 40 | `make test` |
 | CPU time of one top-level mutant build | none | 34 s for m25 after the unchanged build filled the compiler cache (35 of its 39 compiler calls served from the cache), against 236 s for a whole build in eight groups with loops unrolled, on the shared machine | `make mutants` |
