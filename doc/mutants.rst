@@ -413,8 +413,9 @@ p07   ``jobs_disable``  208    8     ``STATUS`` reads one live job, expected non
 p08 and p09 were run with ``make mutants MUTANT_FLAGS="--only p08 p09"``, two builds at
 once. Both are killed by the checker: p08 presents the beat of tag 8 (INPUT_ERROR, job
 ended at 1772) in cycle 1865, where the rule gives 1798, and p09 presents the beat of
-tag 9 in 1799, where the rule gives 1867. Without the checker both passed the
-simulation and failed only the design's own assertion ``a_held_end_taken``.
+tag 9 in 1799, where the rule gives 1867. Before the runner ran the checker, p09
+passed the simulation, with only the design's own assertion ``a_held_end_taken``
+failing.
 
 p05 passes the mid-page part of ``jobs_disable``, because the reload leaves the
 waiting beat's data in place. It is caught where the register is empty while a page
