@@ -172,26 +172,29 @@ result of the design.
 ===  ============================================  ========  ============================================  ==============================
 #    failing case                                  severity  fix                                           test or run
 ===  ============================================  ========  ============================================  ==============================
-S1   A unit laid out alone times its ports         medium    The ports of a unit are timed against a       make pnr PNR_UNITS=vy_mem_bank
-     against the ideal clock, while its flops and            virtual clock whose source latency stands     (no hold buffer, hold met at
-     macros see a tree 200 to 250 ps late. Every             for the tree, 155 ps, between its insertion   WC and BC), and the other
-     port that reaches a flop or macro pin                   at WC and at BC. The whole blocks keep the    units of PNR_UNITS
-     directly needs a chain of hold buffers                  real clock, and the flow's own hold repair
-     (18,316 in vy_mem_pipe) that the design                 runs as it is. With the WC figure alone
-     would never build, and at the flow's buffer             (225 ps) an output of vy_mem_bank launched
-     limit hold still fails at CTS.                          on the faster BC tree missed hold by
-                                                             14.3 ps. The small units still miss hold
+S1   A unit laid out alone times its ports         medium    The ports of a unit are timed against a       make pnr of the units of
+     against the ideal clock, while its flops and            virtual clock whose source latency stands     PNR_UNITS
+     macros see a tree 200 to 250 ps late. Every             for the tree, 155 ps, between its insertion
+     port that reaches a flop or macro pin                   at WC and at BC. The whole blocks keep the
+     directly needs a chain of hold buffers                  real clock. With the WC figure alone
+     (18,316 in vy_mem_pipe) that the design                 (225 ps) an output of vy_mem_bank launched
+     would never build, and at the flow's buffer             on the faster BC tree missed hold by
+     limit hold still fails at CTS.                          14.3 ps. The small units still miss hold
                                                              at their outputs, which the known issues
-                                                             list.
+                                                             list. With the minimum input delay of 0 of
+                                                             row S3 the macro pins of vy_mem_bank need
+                                                             1,084 hold buffers, so the units of vy_mem
+                                                             let the repair insert more than its stock
+                                                             limit.
 S2   vy_cnp_lane (46,636 cells) needs more than    medium    The lane's own logic is the module            make test-cnp, make
      14.9 GB in detailed routing, and four runs              vy_cnp_lane_pipe and its three ECNs are       gate-reset-cnp, make pnr
      of it never finished.                                   vy_ecn, so the lane is laid out as one ECN    PNR_UNITS="vy_ecn
                                                              (14,567 cells, covering all 48) and one       vy_cnp_lane_pipe"
                                                              pipe (2,952 cells and 4 macros). The lane's
                                                              ports and latency are unchanged.
-S3   Two units that pass alone join into a path    high      The two sides of every net between units add  make pnr of every unit; make
-     of up to 1.6 periods, because each kept only            up to the period, split along the longest     synth
-     20 % of the period at its ports, and the 5 %            chain of combinational paths through units,
+S3   Two units that pass alone join into a path    high      The two sides of every net between units add  make budget-check; make pnr
+     of up to 1.6 periods, because each kept only            up to the period, split along the longest     of the units of PNR_UNITS;
+     20 % of the period at its ports, and the 5 %            chain of combinational paths through units,   make synth
      minimum input delay left 118 ps between                 with minimum delays of 0 on both sides.
      units whose hold nobody checked. make synth             rst_ni is timed at every flop of a layout
      timed those paths before placement at one               with 50 %. make synth times hold at the fast

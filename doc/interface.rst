@@ -169,9 +169,10 @@ earlier cycles of the series. No end decision that produces a decode packet is t
 in the run. Such an end decision waits for the output buffer (Decoder specification)
 and is taken in the first cycle after the run. At most 31 beats are queued in H, one
 for each live job, so the run covers all of them. For
-example, with one status-only beat queued in H and no other queued until it is
-loaded, a decision held since before H is taken in H + 2, and with none queued in H
-in H + 1.
+example, with one status-only beat queued in H and no other queued by H + 2, a
+decision held since before H is taken in H + 2, and with none queued in H + 1 it is
+taken in H + 1. A beat whose job ended in H - 3 is first queued in H + 1, so it
+starts a run there although none was queued in H.
 
 Outside such a run, a decode packet whose end decision falls in a cycle in which a
 status-only beat could otherwise be loaded goes first. A status-only beat loaded

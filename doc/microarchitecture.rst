@@ -247,8 +247,8 @@ in it. A cycle with ``window_q`` set is in the run while the register holds a be
 and fewer than 32 were loaded, which covers the at most 31 beats queued in H. An end
 decision that meets a low ``obuf_free`` is held (``hold_q``) and taken in the first
 cycle in which ``obuf_free`` is high, while its squash is never delayed. For example,
-with one beat held in H and none arriving until it is loaded, a decision held since
-before H waits while the beat is loaded in H + 1 and is taken in H + 2. With the port
+with one beat held in H and no other queued by H + 2, a decision held since before H
+waits while the beat is loaded in H + 1 and is taken in H + 2. With the port
 ready, the run ends by H + 32, long before the next decode can end, so it delays no
 end decision.
 
