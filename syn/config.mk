@@ -166,6 +166,12 @@ endif
 
 # Submodules of vy_synd laid out on their own
 
+# Routed parasitics took 22 ps of hold slack at BC between two flops of vy_synd_prod
+# with the margin of 20 ps, so it repairs to twice that
+ifeq ($(DESIGN_NAME),vy_synd_prod)
+export HOLD_SLACK_MARGIN = 40
+endif
+
 # vy_synd_out has 454 ports for about 150 um2 of cells, so its die is sized for the pins
 ifeq ($(DESIGN_NAME),vy_synd_out)
 export CORE_UTILIZATION =
