@@ -166,8 +166,8 @@ endif
 
 # Submodules of vy_synd laid out on their own
 
-# Routed parasitics took 22 ps of hold slack at BC between two flops of vy_synd_prod
-# with the margin of 20 ps, so it repairs to twice that
+# With the margin of 20 ps vy_synd_prod still missed hold at BC by 2.1 ps between two
+# flops after routing, so it repairs to twice that
 ifeq ($(DESIGN_NAME),vy_synd_prod)
 export HOLD_SLACK_MARGIN = 40
 endif
