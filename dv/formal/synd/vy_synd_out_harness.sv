@@ -1,6 +1,8 @@
 // Proof harness of the vy_synd output stream. The end decisions and status-only
 // completions are free inputs under the rules of vy_sched_ctrl and vy_rrc, and a
-// monitor on m_axis checks every packet against the end decision that made it.
+// monitor on m_axis checks every packet against the end decision that made it. A
+// second monitor follows the run of status-only beats after each decode packet and
+// checks obuf_free against it.
 // The decision buffer is a RAM model whose word names the column read, so every
 // payload beat also shows which half of which column it carries.
 module vy_synd_out_harness
@@ -169,6 +171,87 @@ module vy_synd_out_harness
       // With ready held high the packet is out two cycles after its last beat
       if (pending_q && ready_high_q) begin
         a_packet_bound : assert (wait_q <= CountBits'(PayBeats + 2));
+      end
+    end
+  end
+
+  // Run of status-only beats. A beat is queued from the cycle after its handshake on
+  // so up to the cycle in which it is loaded. We see a load one cycle late, as a new
+  // status-only beat in the output register, so the counts below lag by a cycle and
+  // take the load seen now into account.
+  localparam int unsigned RunLoads = 32;
+  localparam int unsigned RunBits = 6;
+
+  logic               so_push;
+  logic               out_free;
+  logic               status_handshake;
+  logic               so_loaded;
+  logic               so_queued;
+  logic               in_run;
+  logic [RunBits-1:0] queued;
+  logic [RunBits-1:0] run_loads;
+  logic               reset_done_q;
+  logic               out_free_q;
+  logic [RunBits-1:0] held_q;
+  logic               window_q;
+  logic               in_run_q;
+  logic [RunBits-1:0] run_loads_q;
+  logic [RunBits-1:0] run_cycles_q;
+  logic               run_ready_q;
+
+  assign so_push          = so_valid_i && so_ready;
+  assign out_free         = !tvalid || m_axis_tready_i;
+  assign status_handshake = accept && tlast && decode_outcome;
+  assign so_loaded        = out_free_q && tvalid && tlast && !decode_outcome;
+  assign queued           = held_q - RunBits'(so_loaded);
+  assign so_queued        = queued != '0;
+  assign run_loads        = run_loads_q + RunBits'(in_run_q && so_loaded);
+  assign in_run           = window_q && so_queued && run_loads < RunBits'(RunLoads);
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+      out_free_q   <= 1'b0;
+      held_q       <= '0;
+      window_q     <= 1'b0;
+      in_run_q     <= 1'b0;
+      run_loads_q  <= '0;
+      run_cycles_q <= '0;
+      run_ready_q  <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+      out_free_q   <= out_free;
+      held_q       <= queued + RunBits'(so_push);
+      window_q     <= status_handshake || in_run;
+      in_run_q     <= in_run && !status_handshake;
+      run_loads_q  <= status_handshake ? '0 : run_loads;
+      run_cycles_q <= status_handshake ? '0 : run_cycles_q + RunBits'(in_run);
+      run_ready_q  <= status_handshake || (run_ready_q && m_axis_tready_i);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && reset_done_q) begin
+      // No end decision in the run, and the output buffer free outside it
+      if (in_run) begin
+        a_run_holds_free : assert (!obuf_free);
+      end
+      if (!in_run && !pending_q) begin
+        a_idle_free : assert (obuf_free);
+      end
+
+      // The run ends after at most 32 loads and frees the buffer in the next cycle
+      if (in_run_q && !in_run && !pending_q) begin
+        a_run_end_free : assert (obuf_free);
+      end
+
+      // Every run cycle with a free output register loads the head beat, so with
+      // ready held high since H the run is over by H + 32
+      if (in_run_q && out_free_q) begin
+        a_run_load_every : assert (so_loaded);
+      end
+      if (in_run && run_ready_q) begin
+        a_run_bound : assert (run_cycles_q < RunBits'(RunLoads));
       end
     end
   end
