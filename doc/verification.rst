@@ -1126,17 +1126,62 @@ proof                   what it proves                                size      
                         emitting end decision is taken with no        columns            (unbounded)  The end decisions come from free inputs
                         packet pending, gives one packet of all its   (``PayloadCols``,               under the rules of ``vy_sched_ctrl``, and
                         payload beats and then its status beat, a     8-row profiles)                 ``synd_acc`` proves their success flag.
-                        status-only beat never falls inside it,
-                        SUCCESS appears exactly for a successful
-                        decision, TUSER marks the status beat, and
-                        with ready held high the packet leaves
-                        within 58 cycles. Also the four ``VY_PROVE``
-                        lines of the unit
+                        status-only beat never falls inside it,                                       The first cycle after reset, in which
+                        SUCCESS appears exactly for a successful                                      ``obuf_free`` is still low. That
+                        decision, TUSER marks the status beat, and                                    ``vy_sched_ctrl`` takes a held decision
+                        with ready held high the packet leaves                                        when ``obuf_free`` rises, which
+                        within 58 cycles. The run of status-only                                      ``a_held_end_taken`` checks in simulation.
+                        beats after a status handshake H, followed
+                        by the harness at the ports: ``obuf_free``
+                        is low in every cycle of the run
+                        (``a_run_holds_free``) and high in every
+                        other cycle with no decode packet pending
+                        (``a_idle_free``), the run ends after at
+                        most 32 loads and frees the buffer in the
+                        next cycle (``a_run_end_free``), every run
+                        cycle with a free output register loads a
+                        beat (``a_run_load_every``), and with ready
+                        held high from H the run is over by H + 32
+                        (``a_run_bound``). Also the twelve
+                        ``VY_PROVE`` lines of the unit
 ======================  ============================================  =================  ===========  ==========================================
 
 The harness of ``pages`` checks the ready order against its own list of ready pages,
 from which a dropped page is removed, and the owner count through the state of both
 units, because no single module sees both sides.
+
+The harness of ``synd_out`` follows the run of status-only beats (Status-only
+packets in the Interface document) at the ports of the unit with its own counts, and
+never looks at ``window_q`` or ``run_loads_q``. A status-only beat is queued from the
+cycle after its handshake on ``so`` until it is loaded. A load shows in the next
+cycle as a new status-only beat in the output register, so the counts lag by a cycle
+and add the load seen in the current one. The status handshake H of a decode packet
+is an accepted last beat with SUCCESS or FAIL, and a decode packet is pending from the
+cycle after its end decision up to H. The first cycle after reset is left out, because
+``obuf_free`` leaves reset low.
+
+We applied faults to scratch copies of ``vy_synd_out.sv`` to show that these
+properties can fail, and ran each with ``sby -f synd_out.sby`` on the 8-core machine
+shared with other runs. PDR stops at the first property it refutes, so the fault
+that never opens the run was also run with ``a_run_load_every`` taken out:
+
+==============================================  ======================  ====  ======
+RTL                                             result                  step  time
+==============================================  ======================  ====  ======
+unchanged                                       pass                    --    37 s
+the run never opens (``window_d = run``)        ``a_run_load_every``    84    5 s
+                                                fails
+the same, without ``a_run_load_every``          ``a_run_holds_free``    62    4 s
+                                                fails
+the 32-load limit ignored (``obuf_free`` low    ``a_idle_free`` and     101   20 s
+while the window is open and a beat is held)    ``a_run_end_free``
+                                                fail
+probe p08, the run ends after 31 loads          ``a_run_holds_free``    102   29 s
+                                                fails
+probe p09, the run ends after 33 loads          ``a_idle_free`` and     96    36 s
+                                                ``a_run_end_free``
+                                                fail
+==============================================  ======================  ====  ======
 
 The ECN proof assumes the slot form of the selector contract rather than ``select``
 itself. An earlier harness that held the selector outputs to ``select`` did not
@@ -1187,6 +1232,10 @@ proof                 tasks                                           wall time
 ``synd/synd_acc``     prove 56 s, cover 66 s                          67 s
 ``synd/synd_out``     one                                             18 s
 ====================  ==============================================  ===========
+
+The ``synd_out`` time above is from before its harness followed the run of
+status-only beats. With those properties the proof passed alone in 37 s (see the
+table of faults above), and it has not yet been part of a ``make formal`` run.
 
 The proofs of ``vy_rrc`` and ``vy_regs`` have their own tables, because they list more properties.
 
