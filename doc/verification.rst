@@ -1183,6 +1183,11 @@ probe p09, the run ends after 33 loads          ``a_idle_free`` and     96    36
                                                 fail
 ==============================================  ======================  ====  ======
 
+The proof has no cover task. In a scratch BMC cover run of depth 100 on the unchanged
+RTL (smtbmc with yices, 6 minutes), the harness reached a run that the 32-load limit
+ended with a beat still queued and ready held high since H (step 94), and a run of
+two loads that ended with no beat queued (step 64).
+
 The ECN proof assumes the slot form of the selector contract rather than ``select``
 itself. An earlier harness that held the selector outputs to ``select`` did not
 finish within ten minutes, because the solver then has to derive the order of the
