@@ -234,12 +234,12 @@ module vy_rrc
     for (int unsigned t = 0; t < Tags; t++) begin
       logic       ended;
       outcome_e   end_outcome;
+      logic       loading;
       logic       abandon;
       job_state_e st;
 
       ended       = 1'b0;
       end_outcome = OutAborted;
-      abandon     = 1'b0;
       st          = state_q[t];
 
       // Creation, a failed step-0 page ends the new job at once
@@ -283,6 +283,12 @@ module vy_rrc
         ended       = 1'b1;
         end_outcome = OutAborted;
       end
+
+      // Only a loading job can be abandoned, and no step below ends a loading job or
+      // makes one. We take the snapshot here to keep wait release, decode start, abort
+      // and the end decision off the timing path to timeout_o.
+      loading = !ended && (st == JobLoad);
+
       if (!ended && wait_release_i && (wait_release_tag_i == TagW'(t)) && (st == JobHeld)) begin
         ended       = 1'b1;
         end_outcome = OutAborted;
@@ -325,7 +331,6 @@ module vy_rrc
           if (!ended && !out_done_d[t] && ((st == JobWait) || (st == JobLoad))) begin
             ended       = 1'b1;
             end_outcome = OutReadError;
-            abandon     = (st == JobLoad);
           end else if (out_done_d[t]) begin
             rsp_late = 1'b1;
           end
@@ -337,9 +342,13 @@ module vy_rrc
           ((st == JobWait) || (st == JobLoad))) begin
         ended         = 1'b1;
         end_outcome   = OutTimeout;
-        abandon       = (st == JobLoad);
         timeout_event = 1'b1;
       end
+
+      // Abandoned input read
+      abandon = loading &&
+          ((rsp_err && (rd_rsp_i.tag == TagW'(t)) && out_cur_q[t] && !out_done_d[t]) ||
+           (expire_valid && (expire_tag == TagW'(t))));
 
       if (ended) begin
         st            = JobEnd;
