@@ -414,7 +414,12 @@ the fitted valley that replaced it (see the known issues).
   the model counts its runs ended by the limit. No random flow case reaches the limit,
   and no run at the limit is made of TIMEOUT, READ_ERROR or ABORTED beats.
   `status_only_run_limit_short` switches output ready at fixed cycles, so a change of
-  the decode timing can make it fail on that count and need new cycles.
+  the decode timing can make it fail on that count and need new cycles. The proof
+  `synd/synd_out` checks `obuf_free` against the run at the ports of `vy_synd_out`,
+  low in the run, high after it and whenever no decode packet is pending, and the end
+  of the run by H + 32 with ready held high. That `vy_sched_ctrl` takes a held
+  decision in the first cycle `obuf_free` is high is checked only in simulation
+  (`a_held_end_taken`), because the proof leaves the end decisions free.
 - Profiles written during traffic are covered in the flow cases only by `flow_shrike`
   and `flow_wryneck`, whose writes are placed between chosen jobs. The other flow cases
   rewrite slots 2 and 3, which none of their jobs names, so their writes are never
