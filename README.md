@@ -325,7 +325,10 @@ the fitted valley that replaced it (see the known issues).
   nothing for the wires between units at the top. The ports of a unit that are ports
   of the block are timed against the unit's own clock port, so the clock tree from the
   block's port to the unit counts as zero there. The reset distribution at the top
-  must reach every unit no later than 20 % of the period after the clock tree does.
+  must reach every unit no later than 20 % of the period after the clock tree does,
+  and no run builds or times it, so the release of `rst_ni` is timed only from each
+  laid-out unit's own port to its flops, and not at all in a unit that has not been
+  laid out under these budgets.
   The virtual clock of the unit ports has one source latency, 155 ps, between the
   trees of the units at WC and at BC, so a unit whose own tree is shorter launches its
   outputs before the edge its neighbours assume (`vy_cnp_lane_pipe` below), and with a
