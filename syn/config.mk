@@ -166,9 +166,10 @@ endif
 
 # Submodules of vy_synd laid out on their own
 
-# With the margin of 20 ps vy_synd_prod still missed hold at BC by 2.1 ps between two
-# flops after routing, so it repairs to twice that
-ifeq ($(DESIGN_NAME),vy_synd_prod)
+# With the margin of 20 ps vy_synd_prod and vy_regs still missed hold at BC after
+# routing, by 2.1 ps between two flops and by 0.4 ps at a macro pin, so they repair to
+# twice that
+ifneq ($(filter vy_synd_prod vy_regs,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
