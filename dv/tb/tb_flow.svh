@@ -241,8 +241,7 @@ task automatic flow_action(line_t tokens);
   endcase
 endtask
 
-task automatic run_flow();
-  int ready_permille;
+task automatic flow_trace_start();
   vy_flow_pkg::open_trace();
   vy_flow_pkg::note($sformatf("START %0d", cycle));
 
@@ -252,6 +251,11 @@ task automatic run_flow();
   vy_flow_pkg::note($sformatf("OR %0d %0d", cycle, m_axis_tready));
   flow_in_ready_q  = s_axis_tready;
   flow_out_ready_q = m_axis_tready;
+endtask
+
+task automatic run_flow();
+  int ready_permille;
+  flow_trace_start();
 
   flow_ctrl_addr   = vy_flow_pkg::get_knob("reg_ctrl", -1);
   foreach (vy_flow_pkg::knob[name])

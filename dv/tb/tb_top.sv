@@ -407,7 +407,10 @@ module tb_top;
     for (int b = 0; b < beats; b++) begin
       u_chan.send_beat(page_beats[first+b%BeatsPerPage], last_flag && b == beats - 1,
                        b < change_at ? header : changed, accepted);
-      if (b == 0) mark({tokens[1], ".first"}, accepted);
+      if (b == 0) begin
+        mark({tokens[1], ".first"}, accepted);
+        vy_flow_pkg::note($sformatf("PL %0d %s", accepted, tokens[1]));
+      end
     end
     mark(tokens[1], accepted);
   endtask
@@ -676,6 +679,8 @@ module tb_top;
 
     run_setup();
     if (vy_flow_pkg::flow_mode) run_flow();
+    // Scripts with a job-flow plan leave a port trace for its checker
+    if (script_mode && has_file("model.json")) flow_trace_start();
     watchdog_bound = vy_latency::progress_bound(u_chan.max_gap) + (out_ready_random ? 4000 : 0);
     if (script_mode) watchdog_bound = ScriptBound;
     else u_chan.start();
@@ -686,6 +691,8 @@ module tb_top;
     // No packet or request may follow
     repeat (DrainCycles) @(negedge clk);
     watching = 1'b0;
+    vy_flow_pkg::note($sformatf("END %0d", cycle));
+    vy_flow_pkg::close_trace();
     vy_scoreboard::final_check();
     u_chan.final_check();
     u_sink.final_check();
