@@ -13,6 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from vy_model.jobflow import FlowModel  # noqa: E402
 from vy_model.profiles import load as load_profile  # noqa: E402
 from vy_model.regmap import REG  # noqa: E402
+from vy_model.scriptflow import ScriptModel, label_pages  # noqa: E402
 
 SHOWN = 30
 
@@ -33,8 +34,14 @@ def main():
         decisions = {key: data[key] for key in data.files}
     profiles = {slot: load_profile(name) for slot, name in config["slots"].items()}
 
-    model = FlowModel(config, decisions, profiles, REG)
-    model.load_trace(trace.read_text().splitlines())
+    lines = trace.read_text().splitlines()
+    # Directed scripts name their pages by label
+    if "page_jobs" in config:
+        model = ScriptModel(config, decisions, profiles, REG)
+        lines = label_pages(lines, config["page_jobs"])
+    else:
+        model = FlowModel(config, decisions, profiles, REG)
+    model.load_trace(lines)
     model.run()
 
     for note in model.notes:

@@ -1,0 +1,151 @@
+"""Job-flow model of the directed jobs_* and race_* scripts."""
+
+from .jobflow import NEVER, FlowModel, Request
+
+
+def label_pages(lines, page_jobs):
+    """Trace lines with the plan job of every script page. The testbench names a page
+    by its script label and the cycle in which the port accepted its first beat
+    (PL), and the job-flow model wants the job ahead of that beat (P)."""
+    jobs = {}
+    for line in lines:
+        fields = line.split()
+        if fields and fields[0] == "PL":
+            jobs[int(fields[1])] = page_jobs.get(fields[2], -1)
+    out = []
+    for line in lines:
+        fields = line.split()
+        if not fields or fields[0] == "PL":
+            continue
+        if fields[0] == "IB":
+            out.append(f"P {fields[1]} {jobs.get(int(fields[1]), -1)}")
+        out.append(line)
+    return out
+
+
+class ScriptModel(FlowModel):
+    """A script changes decode settings between its jobs, so every decode of the plan
+    carries the register words it was decoded with, and the registers must hold those
+    words where the decode takes them.
+
+    A script also commits profiles after setup and reloads them after a reset. The
+    model knows the commit has finished only from a read of PROF_STATUS that shows the
+    profile valid, so every job must be created in a cycle where such a read, or the
+    setup, shows its profile valid, with no reset or table write of the profile since.
+    A job on a profile that may be invalid is an error of the case, because the model
+    cannot tell BAD_PROFILE from a decode there."""
+
+    def build_jobs(self):
+        super().build_jobs()
+        for job in self.jobs:
+            if job.slot in self.timing and self.slot_valid_from(job.slot, job.created) is None:
+                self.error(f"job {job.plan} (tag {job.tag}) created at cycle {job.created} on profile "
+                           f"{job.slot}, which no read of PROF_STATUS shows valid by then")
+
+    def slot_valid_from(self, slot, cycle):
+        """First cycle of the stretch in which the profile is known valid up to cycle,
+        or None."""
+        reg = self.reg
+        table = {reg["REG_PROF_ROWS"](slot), reg["REG_PROF_COMMIT"](slot)}
+        table |= {reg["REG_PROF_DEG"](slot, r) for r in range(8)}
+        table |= {reg["REG_PROF_ENTRY"](slot, r, e) for r in range(8) for e in range(18)}
+        events = [(r, False) for r in self.resets]
+        events += [(max(w["aw"], w["w"]), False) for w in self.writes if w["addr"] in table]
+        events += [(r["ar"], True) for r in self.reads if r["addr"] == reg["REG_PROF_STATUS"](slot)
+                   and r["data"] & reg["PROF_STATUS_VALID"]]
+        valid = 0 if slot in self.cfg["setup_slots"] else None
+        for when, shown in sorted(events):
+            if when > cycle:
+                break
+            if not shown:
+                valid = None
+            elif valid is None:
+                valid = when
+        return valid
+
+    def check_settings(self, job, step, convert, start):
+        res = self.cfg["jobs"][job.plan]["decodes"][str(step)]
+        for name, want in res["settings"].items():
+            cycle = start if name in ("ITER_MAX", "GAMMA") else convert + 1
+            got = self.setting_at(name, cycle)
+            if name == "ITER_MAX":
+                got &= self.reg["ITER_MAX_MASK"](step)
+            if got != want:
+                self.error(f"job {job.plan} (tag {job.tag}) step {step}: {name} holds 0x{got:08x} in "
+                           f"cycle {cycle}, where the decode takes it, but the script decodes with "
+                           f"0x{want:08x}")
+
+    def check_readback(self):
+        """Scripts clear PROTO_ERR as well as PACKET with W1C writes, so IRQ_STATUS is
+        checked here, and the other registers by the job-flow model."""
+        status = self.reg["REG_IRQ_STATUS"]
+        reads = self.reads
+        self.reads = [read for read in reads if read["addr"] != status]
+        try:
+            super().check_readback()
+        finally:
+            self.reads = reads
+        for read in reads:
+            if read["addr"] == status:
+                self.check_irq_status(read)
+
+    def check_irq_status(self, read):
+        """A W1C write clears the events before its execution cycle, and a read sees the
+        events of its acceptance cycle."""
+        reg = self.reg
+        era = self.era_of(read["ar"])
+        since = self.resets[era - 1] if era else -NEVER
+        if read["resp"] != 0:
+            self.error(f"read of 0x{read['addr']:04x} at cycle {read['r']} got response {read['resp']}")
+
+        def cleared(bit):
+            return max([max(w["aw"], w["w"]) + 1 for w in self.writes
+                        if w["addr"] == reg["REG_IRQ_STATUS"] and w["data"] & bit
+                        and since <= max(w["aw"], w["w"]) < read["ar"]] + [since])
+
+        start = cleared(reg["IRQ_PACKET"])
+        want = any(start <= p.accepted <= read["ar"] for p in self.packets)
+        if bool(read["data"] & reg["IRQ_PACKET"]) != want:
+            self.error(f"IRQ_STATUS reads 0x{read['data']:08x} at cycle {read['r']}: PACKET "
+                       f"should be {int(want)}")
+        start = cleared(reg["IRQ_PROTO_ERR"])
+        lo, hi = self.counters["proto_err"].bounds(start, read["ar"])
+        got = bool(read["data"] & reg["IRQ_PROTO_ERR"])
+        if (lo and not got) or (got and not hi):
+            self.error(f"IRQ_STATUS reads 0x{read['data']:08x} at cycle {read['r']}: PROTO_ERR "
+                       f"should be {int(not got)}")
+        done = self.commit_done_at(read["ar"])
+        if done is not None and bool(read["data"] & reg["IRQ_COMMIT_DONE"]) != done:
+            self.error(f"IRQ_STATUS reads 0x{read['data']:08x} at cycle {read['r']}: COMMIT_DONE "
+                       f"should be {int(done)}")
+        if read["data"] & reg["IRQ_COMMIT_ERR"]:
+            self.error(f"IRQ_STATUS reads 0x{read['data']:08x} at cycle {read['r']}: COMMIT_ERR set")
+
+    def load_trace(self, lines):
+        super().load_trace(lines)
+        self.held_requests(lines)
+
+    def held_requests(self, lines):
+        """A request presented and still held at the port when a reset comes is never
+        accepted, so the trace shows it by QV alone. It is kept as a request that left
+        in the cycle before the reset, without epoch and offsets, so that its
+        presentation cycle is checked like any other."""
+        shown = {}
+        for line in lines:
+            fields = line.split()
+            if not fields:
+                continue
+            kind, cycle = fields[0], int(fields[1]) if len(fields) > 1 else 0
+            if kind == "QV":
+                shown[int(fields[2])] = (cycle, int(fields[3]))
+            elif kind == "Q":
+                shown.pop(int(fields[2]), None)
+            elif kind == "X" and int(fields[2]) == 0:
+                for tag, (presented, step) in shown.items():
+                    self.requests.append(Request(cycle - 1, tag, step, None, None, presented))
+                shown = {}
+        self.requests.sort(key=lambda req: req.cycle)
+
+    def check_request_fields(self, req):
+        if req.epoch is not None:
+            super().check_request_fields(req)
