@@ -81,6 +81,11 @@ def header(tag, step, strobe=0, profile=0, last_step=0, epoch=0):
     return tag | step << 5 | strobe << 7 | profile << 10 | last_step << 12 | epoch << 14
 
 
+def header_fields(hdr):
+    return dict(tag=hdr & 0x1F, step=(hdr >> 5) & 3, profile=(hdr >> 10) & 3,
+                last_step=(hdr >> 12) & 3)
+
+
 def payload_beats(symbols):
     sym = np.asarray(symbols, dtype=np.uint8).reshape(-1, 32)
     packed = (sym[:, 0::2] | (sym[:, 1::2] << 4)).astype(np.uint8)
@@ -118,6 +123,9 @@ class Script:
         self.words = 0
         self.labels = set()
         self.profiles_timed = {0}
+        self.plan = []
+        self.page_jobs = {}
+        self.configured = None
 
     # Codewords
 
@@ -206,11 +214,14 @@ class Script:
         epoch = self.epoch if epoch is None else epoch
         pages, _ = self.strobes(word, step)
         order = range(len(pages)) if strobes is None else strobes
+        labels = []
         for n, k in enumerate(order):
             label = name if n == len(order) - 1 else f"{name}.{k}"
+            labels.append(label)
             self.add(*lead, "PAGE", self.label(label),
                      f"{header(tag, step, k, profile, last_step, epoch):05x}",
                      self.page(pages[k]), BEATS)
+        self.plan_read(labels, word, tag, step, profile, last_step)
         return name
 
     def raw_page(self, name, word, hdr, beats=BEATS, change=None, last=True):
@@ -221,6 +232,9 @@ class Script:
         if not last:
             fields.append("nolast")
         self.add(*fields)
+        fields = header_fields(hdr)
+        if fields["step"] == 0:
+            self.plan_read([name], word, fields["tag"], 0, fields["profile"], fields["last_step"])
 
     def response(self, tag, error=0, epoch=None, name=None):
         epoch = self.epoch if epoch is None else epoch
@@ -309,6 +323,65 @@ class Script:
         self.expect(tag, BAD_PROFILE, step=0, profile=profile)
         self.packets_seen(limit=400)
 
+    # Job-flow plan. Every step-0 page starts a job of the plan, and every later read
+    # belongs to the latest job of its tag. Each decode is the model's, with the
+    # settings the script has written by then, and the checker confirms that the
+    # registers hold them when the decode takes them.
+
+    def plan_read(self, labels, word, tag, step, profile, last_step):
+        if step == 0:
+            self.plan.append(dict(tag=tag, slot=profile, last_step=last_step, decodes={},
+                                  decisions={}))
+        jobs = [k for k, job in enumerate(self.plan) if job["tag"] == tag]
+        if not jobs:
+            return
+        job = self.plan[jobs[-1]]
+        for label in labels:
+            self.page_jobs[label] = jobs[-1]
+        if str(step) not in job["decodes"]:
+            self.plan_decode(tag, step, self.decode(word, step))
+
+    def plan_decode(self, tag, step, result, limit=None, gamma=None, table=None):
+        """The decode of the latest job of the tag at the step, and the settings it was
+        decoded with, which default to those the script has written by now."""
+        k = max(k for k, job in enumerate(self.plan) if job["tag"] == tag)
+        limit = self.iter_max[step] if limit is None else limit
+        gamma = self.gamma if gamma is None else gamma
+        table = self.tables[step] if table is None else table
+        words = {"ITER_MAX": (limit << REG["ITER_MAX_SHIFT"](step)) & REG["ITER_MAX_MASK"](step),
+                 "GAMMA": gamma_word(gamma)}
+        if step < 2:
+            words[f"LLR_STEP{step}"] = pack(table, "LLR")
+        else:
+            words["LLR_STEP2_LO"] = pack(table[:4], "LLR")
+            words["LLR_STEP2_HI"] = pack(table[4:], "LLR")
+        self.plan[k]["decodes"][str(step)] = dict(
+            success=result["success"], iterations=result["iterations"],
+            corrected=result["corrected"], settings=words)
+        self.plan[k]["decisions"][step] = result["decisions"]
+
+    def configure(self):
+        """Register settings that setup leaves, the starting point of the job-flow
+        model."""
+        self.configured = dict(
+            epoch=self.epoch, iter_max=list(self.iter_max),
+            read_timeout=REG.get("READ_TIMEOUT_RESET", 0), wait_limit=REG.get("WAIT_LIMIT_RESET", 0),
+            setup_slots=sorted(self.profiles_timed),
+            offsets={str(s): [int(v) for v in o] for s, o in self.offsets.items()},
+            gamma=list(self.gamma),
+            llr={str(s): [int(v) for v in t] for s, t in self.tables.items()})
+
+    def model(self):
+        jobs = [dict(tag=j["tag"], slot=j["slot"], last_step=j["last_step"], decodes=j["decodes"])
+                for j in self.plan]
+        slots = {str(slot): self.profile.name for slot in sorted(self.profiles_timed)}
+        return dict(name=self.name, **self.configured, slots=slots, jobs=jobs,
+                    page_jobs=self.page_jobs)
+
+    def decisions(self):
+        return {f"j{k}s{step}": decisions for k, job in enumerate(self.plan)
+                for step, decisions in job["decisions"].items()}
+
     # Firmware
 
     def load_profile(self, slot, rows=None, degrees=None, words=None):
@@ -361,6 +434,7 @@ class Script:
         """The first firmware load goes to setup.txt, the rest of the case to script.txt."""
         self.firmware(epoch, iter_max)
         self.setup, self.lines = self.lines, []
+        self.configure()
 
     # Latency helpers
 
@@ -2180,6 +2254,7 @@ def race_cfg_itermax(s):
         w, at_old, at_new = telling(s, 12.0, dict(limit=1), dict(limit=4))
         read = decode_start_race(s, f"i{n}", 1 + n, w, REG["REG_ITER_MAX"], iter_word(new), late)
         r = at_new if late == 0 else at_old
+        s.plan_decode(1 + n, 0, r, limit=(new if late == 0 else old)[0])
         s.decoded(read, r["iterations"], s.expect_decode(1 + n, r))
         s.packets_seen()
         s.set_iter_max(old)
@@ -2198,6 +2273,7 @@ def race_cfg_gamma(s):
         w, at_old, at_new = telling(s, 11.5, dict(gamma=old), dict(gamma=new))
         read = decode_start_race(s, f"g{n}", 1 + n, w, REG["REG_GAMMA"], gamma_word(new), late)
         r = at_new if late == 0 else at_old
+        s.plan_decode(1 + n, 0, r, gamma=new if late == 0 else old)
         s.decoded(read, r["iterations"], s.expect_decode(1 + n, r))
         s.packets_seen()
         s.write(REG["REG_GAMMA"], gamma_word(old))
@@ -2238,6 +2314,7 @@ def race_cfg_llr(s):
         w, at_old, at_new = telling(s, 12.0, dict(table=old), dict(table=new))
         read = conversion_race(s, f"a{n}", 1 + n, w, 0, REG["REG_LLR_STEP0"], pack(new, "LLR"), late)
         r = at_new if late == 0 else at_old
+        s.plan_decode(1 + n, 0, r, table=new if late == 0 else old)
         s.decoded(read, r["iterations"], s.expect_decode(1 + n, r))
         s.packets_seen()
         s.write(REG["REG_LLR_STEP0"], pack(old, "LLR"))
@@ -2253,6 +2330,7 @@ def race_cfg_llr(s):
         s.failed_step0(f"b{n}.0", w, tag=tag)
         read = conversion_race(s, f"b{n}", tag, w, 1, REG["REG_LLR_STEP1"], pack(new, "LLR"), late)
         r = at_new if late == 0 else at_old
+        s.plan_decode(tag, 1, r, table=new if late == 0 else old)
         s.decoded(read, r["iterations"], s.expect_decode(tag, r, step=1))
         s.response(tag)
         s.packets_seen()
@@ -2911,6 +2989,13 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     for name, lines in script.files().items():
         (args.out / name).write_text("".join(line + "\n" for line in lines))
+
+    # The job-flow checker takes a plan of the jobs and the model's decisions
+    (args.out / "model.json").unlink(missing_ok=True)
+    (args.out / "decisions.npz").unlink(missing_ok=True)
+    if spec.get("checker") == "check_flow":
+        (args.out / "model.json").write_text(json.dumps(script.model()) + "\n")
+        np.savez_compressed(args.out / "decisions.npz", **script.decisions())
     print(f"{script.name}: {len(script.lines)} script lines, {len(script.packets)} packets, "
           f"{len(script.page_index)} pages, {script.words} codewords drawn")
     return 0
