@@ -1,6 +1,6 @@
 """Job-flow model of the directed jobs_* and race_* scripts."""
 
-from .jobflow import NEVER, FlowModel, Request
+from .jobflow import NEVER, TIMEOUT, FlowModel, Page, Request, header_fields
 
 
 def label_pages(lines, page_jobs):
@@ -124,6 +124,7 @@ class ScriptModel(FlowModel):
     def load_trace(self, lines):
         super().load_trace(lines)
         self.held_requests(lines)
+        self.pages += self.open_pages(lines)
 
     def held_requests(self, lines):
         """A request presented and still held at the port when a reset comes is never
@@ -149,3 +150,54 @@ class ScriptModel(FlowModel):
     def check_request_fields(self, req):
         if req.epoch is not None:
             super().check_request_fields(req)
+
+    # Step-0 pages without TLAST
+
+    def open_pages(self, lines):
+        """Step-0 pages whose TLAST never came before a reset or the end of the trace.
+        Their job waits for a read that never completes."""
+        found = []
+        job, page = None, None
+        for line in lines:
+            fields = line.split()
+            if not fields:
+                continue
+            kind = fields[0]
+            if kind == "P":
+                job = int(fields[2])
+            elif kind == "IB":
+                if page is not None:
+                    found.append(page)
+                page = Page(int(fields[1]), None, 0, header_fields(int(fields[2], 16)), job)
+            elif kind == "IE":
+                page = None
+            elif kind in ("END", "X") and page is not None and (kind == "END" or int(fields[2]) == 0):
+                found.append(page)
+                page = None
+        for page in found:
+            page.taken_first = self.taken(page.first)
+            page.taken_last = NEVER
+        return [page for page in found if page.hdr["step"] == 0]
+
+    def replay(self):
+        """The replay of the job-flow model for every job but those of open step-0
+        pages. Such a job ends when its WAIT_LIMIT expires, and a reset removes it."""
+        waiting = [job for job in self.jobs if job.pages[0][0].last is None]
+        jobs = self.jobs
+        self.jobs = [job for job in jobs if job not in waiting]
+        try:
+            super().replay()
+        finally:
+            self.jobs = jobs
+        for job in waiting:
+            if self.marks_for(job, job.created):
+                self.error(f"job {job.plan} (tag {job.tag}): abort of a step-0 page without TLAST, "
+                           f"which the model does not follow")
+            era_end = min((r for r in self.resets if r > job.created), default=NEVER)
+            reached = self.wait_expiry(job.created + 1)
+            if reached >= era_end:
+                continue
+            expiry = self.expiry_at(job, 0, reached, era_end - 1)
+            if expiry < era_end:
+                self.end_job(job, TIMEOUT, 0, expiry)
+                job.load_ends[0] = expiry
