@@ -766,6 +766,79 @@ Y + d. For d = 0 both reach it together and tag 3 expires one cycle after tag 2.
 with a ``CNT_TIMEOUT`` read aimed at each of those cycles and the one before, one read
 per run because a read takes three cycles, and checks the order of the status packets.
 
+Directed scripts in the job-flow checker
+----------------------------------------
+
+The ``CYCLE`` lines of a script check the cycles it aims at, and the job-flow checker
+checks the rest. A ``jobs_*`` or ``race_*`` case whose case file names the
+``check_flow`` checker leaves the same port trace as the ``flow_*`` cases, from the
+end of setup to the end of the drain, and goes through the job-flow model as well as
+through its own script checks. So every status-only beat and every read request of the case is
+checked at its exact cycle, not only the ones the script aims at, together with the
+end decision of every decode packet, the counters, ``STATUS`` and ``IRQ_STATUS``
+wherever the script reads them.
+
+``gen_jobs.py`` writes the model's plan for it in ``model.json``. Every step-0 page of
+the script starts a job of the plan and every later read belongs to the latest job of
+its tag. The plan holds the model's decode of every read a job can reach, with the
+``ITER_MAX``, ``GAMMA`` and LLR words it was decoded with, which are those the script
+has written by then. The ``race_cfg_*`` cases give the decode they aim at instead.
+The testbench names each page by its script label and the cycle of its first beat
+(``PL`` in the trace), and ``dv/model/vy_model/scriptflow.py`` turns that into the job
+of the plan. On top of the job-flow model it checks two things that scripts change
+and the random traffic does not:
+
+- the settings words of each decode must be in the registers where the decode takes
+  them, as for the flow cases, but per decode rather than per case;
+- a job must be created on a profile that the setup or a later read of
+  ``PROF_STATUS`` shows valid, with no reset or table write of that profile since,
+  because the model cannot tell a BAD_PROFILE job from a decode while a commit is
+  open.
+
+Scripts also clear ``PROTO_ERR`` with W1C writes, so ``IRQ_STATUS`` is judged with
+the clears of both ``PROTO_ERR`` and ``PACKET``.
+
+Two events of the scripts never happen in the random traffic, and the script model
+follows them as the Interface document gives them:
+
+- a request presented and still held at the port when a reset comes is never
+  accepted, so its trace has a presentation cycle (``QV``) but no epoch or offsets.
+  Its presentation cycle is checked like any other, and its fields are not
+  (``jobs_reset_read``);
+- a step-0 page whose TLAST never comes creates a job whose read never completes.
+  The job ends TIMEOUT when its ``WAIT_LIMIT`` expires, in turn with the other
+  expiries, and its page freezes the read timers of other jobs up to that cycle. A
+  reset before the expiry removes it, and an abort of such a job fails the check
+  because the model does not follow it (``race_counter``, ``race_counter_wait``).
+
+41 of the 49 script cases are checked this way: every ``jobs_*`` and ``race_*`` case
+except the eight below. Six of them have an event that the job-flow model has no rule
+for, and two have no job.
+
+==========================  ============================================================
+case                        event the job-flow model does not cover
+==========================  ============================================================
+``jobs_input``              pages of 71 and 73 beats, a wrong strobe order and a header
+                            change inside a page (INPUT_ERROR of a page longer than one
+                            beat)
+``jobs_irq``                ``COMMIT_ERR`` of a commit with a bad table
+``jobs_profile``            SLVERR on table writes to a referenced profile, and commit
+                            errors
+``jobs_unmapped``           DECERR on unmapped addresses, where the model wants OKAY
+``race_profile``,           a table write executed in the cycle of a job creation on
+``race_profile_before``     that profile, or one cycle before (SLVERR, BAD_PROFILE)
+``race_axil``,              no job and no page, so there is no beat or request to time
+``race_commit_read``
+==========================  ============================================================
+
+The cases with the most beats and requests are ``race_counter_wait`` (26 status-only
+beats and 13 requests), ``race_live_release`` (16 and 16), ``race_counter`` (10 and 6),
+``race_cfg_ofs`` (6 and 9) and ``race_irq_packet`` (8 and 8).
+``jobs_disable``, ``jobs_reset``, ``race_abort_finish``, ``race_cfg_ctrl``,
+``race_cfg_gamma`` and ``race_cfg_itermax`` have neither, and there the checker times
+the decode packets only. The checker fails the trace of ``race_output`` when one of
+its status-only beats or one of its requests is moved by a cycle in the trace.
+
 Known failures
 --------------
 

@@ -38,13 +38,11 @@ class ScriptModel(FlowModel):
     def build_jobs(self):
         super().build_jobs()
         for job in self.jobs:
-            if job.slot in self.timing and self.slot_valid_from(job.slot, job.created) is None:
+            if job.slot in self.timing and not self.slot_known_valid(job.slot, job.created):
                 self.error(f"job {job.plan} (tag {job.tag}) created at cycle {job.created} on profile "
                            f"{job.slot}, which no read of PROF_STATUS shows valid by then")
 
-    def slot_valid_from(self, slot, cycle):
-        """First cycle of the stretch in which the profile is known valid up to cycle,
-        or None."""
+    def slot_known_valid(self, slot, cycle):
         reg = self.reg
         table = {reg["REG_PROF_ROWS"](slot), reg["REG_PROF_COMMIT"](slot)}
         table |= {reg["REG_PROF_DEG"](slot, r) for r in range(8)}
@@ -53,14 +51,11 @@ class ScriptModel(FlowModel):
         events += [(max(w["aw"], w["w"]), False) for w in self.writes if w["addr"] in table]
         events += [(r["ar"], True) for r in self.reads if r["addr"] == reg["REG_PROF_STATUS"](slot)
                    and r["data"] & reg["PROF_STATUS_VALID"]]
-        valid = 0 if slot in self.cfg["setup_slots"] else None
+        valid = slot in self.cfg["setup_slots"]
         for when, shown in sorted(events):
             if when > cycle:
                 break
-            if not shown:
-                valid = None
-            elif valid is None:
-                valid = when
+            valid = shown
         return valid
 
     def check_settings(self, job, step, convert, start):
@@ -166,8 +161,6 @@ class ScriptModel(FlowModel):
             if kind == "P":
                 job = int(fields[2])
             elif kind == "IB":
-                if page is not None:
-                    found.append(page)
                 page = Page(int(fields[1]), None, 0, header_fields(int(fields[2], 16)), job)
             elif kind == "IE":
                 page = None

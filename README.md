@@ -423,9 +423,13 @@ the fitted valley that replaced it (see the known issues).
   setup never committed, so a profile rewritten during traffic is covered by the
   `jobs_*` and `race_*` cases alone.
 - The exact cycles of status-only beats and read requests are checked on every beat
-  and request of the `flow_*` cases, which go through the job-flow checker. The
-  `jobs_*` and `race_*` cases leave no port trace for it, so `race_irq_packet`,
-  `race_live_release` and `race_cfg_ofs` check the rules at their aimed cycles only.
+  and request of the `flow_*` cases and of 41 of the 49 `jobs_*` and `race_*` cases,
+  which leave a port trace for the job-flow checker. The other eight check the rules
+  at their aimed cycles only. Six have an event that the job-flow model has no rule
+  for: `jobs_input` (INPUT_ERROR of pages longer than one beat), `jobs_irq`
+  (`COMMIT_ERR`), `jobs_profile`, `race_profile` and `race_profile_before` (table
+  writes to a referenced profile) and `jobs_unmapped` (DECERR). `race_axil` and
+  `race_commit_read` have no job. `doc/verification.rst` lists them.
 - The channel page of a job aborted during its conversion is free again in the cycle
   after the mark, as the Interface document says, but no port shows that cycle, because the
   next read can only complete after the conversion has read the strobe-count memory.
