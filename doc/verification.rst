@@ -773,10 +773,10 @@ The ``CYCLE`` lines of a script check the cycles it aims at, and the job-flow ch
 checks the rest. A ``jobs_*`` or ``race_*`` case whose case file names the
 ``check_flow`` checker leaves the same port trace as the ``flow_*`` cases, from the
 end of setup to the end of the drain, and goes through the job-flow model as well as
-through its own script checks. So every status-only beat and every read request of the case is
-checked at its exact cycle, not only the ones the script aims at, together with the
-end decision of every decode packet, the counters, ``STATUS`` and ``IRQ_STATUS``
-wherever the script reads them.
+through its own script checks. So every status-only beat and every read request of
+the case is checked at its exact cycle, not only the ones the script aims at,
+together with the end decision of every decode packet, the counters, ``STATUS`` and
+``IRQ_STATUS`` wherever the script reads them.
 
 ``gen_jobs.py`` writes the model's plan for it in ``model.json``. Every step-0 page of
 the script starts a job of the plan and every later read belongs to the latest job of
@@ -837,7 +837,14 @@ beats and 13 requests), ``race_live_release`` (16 and 16), ``race_counter`` (10 
 ``jobs_disable``, ``jobs_reset``, ``race_abort_finish``, ``race_cfg_ctrl``,
 ``race_cfg_gamma`` and ``race_cfg_itermax`` have neither, and there the checker times
 the decode packets only. The checker fails the trace of ``race_output`` when one of
-its status-only beats or one of its requests is moved by a cycle in the trace.
+its status-only beats or one of its requests is moved by a cycle in the trace, and
+that of ``race_counter`` when the TIMEOUT beat of its job without TLAST is.
+
+The trace costs no simulation time that we could measure. ``race_counter_wait``, with
+the longest trace (5,873 lines), took 7.0 to 9.3 s of CPU with it and 6.3 to 9.5 s
+without it, in three runs each on the shared machine. The plan adds under a second to a
+generator, and the checker takes 3 to 5 s a case, 156 s for all 41 run one after
+another. All 41 pass through ``dv/tb/run_top.py`` on the current RTL.
 
 Known failures
 --------------
