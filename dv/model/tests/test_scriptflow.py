@@ -3,7 +3,7 @@
 import pytest
 
 from vy_model import schedule
-from vy_model.jobflow import TIMEOUT
+from vy_model.jobflow import BAD_PROFILE, TIMEOUT
 from vy_model.profiles import load
 from vy_model.regmap import REG
 from vy_model.scriptflow import ScriptModel, label_pages
@@ -71,11 +71,41 @@ def test_reset_removes_an_open_page_job():
     assert model.packets == []
 
 
-def test_job_on_a_profile_never_shown_valid_fails():
-    settings = config(setup_slots=[], slots={"0": "default", "1": "default"})
-    expiry = FIRST + schedule.T_IN + 1 + LIMIT
-    model = judge(open_page_trace(expiry + 5), settings)
-    assert any("no read of PROF_STATUS shows valid" in text for text in model.errors)
+def full_page_trace(tail=(), presented=None):
+    """A whole step-0 page of tag 6 on profile 0, and a status-only beat."""
+    header = 6 | EPOCH << 14
+    lines = ["START 10", "X 10 1", "IR 10 1", "OR 10 1", *tail, f"IB {FIRST} {header:05x}",
+             f"PL {FIRST} a0", f"IE {FIRST + 71} {header:05x} 72"]
+    if presented is not None:
+        lines += [f"OV {presented}", f"OS {presented} {6 | BAD_PROFILE << 8:032x}"]
+    return lines + [f"END {FIRST + 500}"]
+
+
+def write(addr, data, accepted, resp=0):
+    return [f"AW {accepted} {addr:04x}", f"WD {accepted} {data:08x}", f"B {accepted + 2} {resp}"]
+
+
+def test_job_on_an_invalid_profile_ends_bad_profile():
+    # A table write executed in the cycle before the creation clears the valid bit
+    created = FIRST + schedule.T_IN
+    entry = write(REG["REG_PROF_ENTRY"](0, 2, 5), 0x1234, created - 2)
+    model = judge(full_page_trace(entry, created + 5))
+    assert model.errors == []
+    assert model.checked_beats == 1
+
+
+def test_write_in_the_creation_cycle_must_get_slverr():
+    created = FIRST + schedule.T_IN
+    for resp, failing in ((2, False), (0, True)):
+        entry = write(REG["REG_PROF_ENTRY"](0, 2, 5), 0x1234, created - 1, resp)
+        model = judge(full_page_trace(entry))
+        assert any("got response" in text for text in model.errors) == failing
+
+
+def test_job_while_a_commit_may_run_fails():
+    commit = write(REG["REG_PROF_COMMIT"](0), REG["PROF_COMMIT_GO"], FIRST - 50)
+    model = judge(full_page_trace(commit))
+    assert any("cannot show valid or invalid" in text for text in model.errors)
 
 
 def test_held_request_at_reset_is_kept_with_its_presentation():
