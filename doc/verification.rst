@@ -790,10 +790,15 @@ and the random traffic does not:
 
 - the settings words of each decode must be in the registers where the decode takes
   them, as for the flow cases, but per decode rather than per case;
-- a job must be created on a profile that the setup or a later read of
-  ``PROF_STATUS`` shows valid, with no reset or table write of that profile since,
-  because the model cannot tell a BAD_PROFILE job from a decode while a commit is
-  open.
+- profiles written and committed during the script. A profile is invalid from a
+  reset or the execution of an accepted table write, and valid again once a read of
+  ``PROF_STATUS`` shows it valid and idle after its commit, and a job created on an
+  invalid profile ends BAD_PROFILE in its creation cycle. A profile write executed
+  while a live job references the profile must get SLVERR, and a job references its
+  profile from its creation until its status handshake or a reset
+  (``race_profile``, ``race_profile_before``). The model cannot tell when a commit
+  ends, so a job created, or a profile write executed, while a commit may still run
+  fails the check.
 
 Scripts also clear ``PROTO_ERR`` with W1C writes, so ``IRQ_STATUS`` is judged with
 the clears of both ``PROTO_ERR`` and ``PACKET``.
@@ -811,8 +816,8 @@ follows them as the Interface document gives them:
   reset before the expiry removes it, and an abort of such a job fails the check
   because the model does not follow it (``race_counter``, ``race_counter_wait``).
 
-41 of the 49 script cases are checked this way: every ``jobs_*`` and ``race_*`` case
-except the eight below. Six of them have an event that the job-flow model has no rule
+43 of the 49 script cases are checked this way: every ``jobs_*`` and ``race_*`` case
+except the six below. Four of them have an event that the job-flow model has no rule
 for, and two have no job.
 
 ==========================  ============================================================
@@ -821,12 +826,9 @@ case                        event the job-flow model does not cover
 ``jobs_input``              pages of 71 and 73 beats, a wrong strobe order and a header
                             change inside a page (INPUT_ERROR of a page longer than one
                             beat)
-``jobs_irq``                ``COMMIT_ERR`` of a commit with a bad table
-``jobs_profile``            SLVERR on table writes to a referenced profile, and commit
-                            errors
+``jobs_irq``,               ``COMMIT_ERR`` of commits of bad tables, which depends on
+``jobs_profile``            the commit's checks of the table
 ``jobs_unmapped``           DECERR on unmapped addresses, where the model wants OKAY
-``race_profile``,           a table write executed in the cycle of a job creation on
-``race_profile_before``     that profile, or one cycle before (SLVERR, BAD_PROFILE)
 ``race_axil``,              no job and no page, so there is no beat or request to time
 ``race_commit_read``
 ==========================  ============================================================
@@ -843,8 +845,8 @@ that of ``race_counter`` when the TIMEOUT beat of its job without TLAST is.
 The trace costs no simulation time that we could measure. ``race_counter_wait``, with
 the longest trace (5,873 lines), took 7.0 to 9.3 s of CPU with it and 6.3 to 9.5 s
 without it, in three runs each on the shared machine. The plan adds under a second to a
-generator, and the checker takes 3 to 5 s a case, 156 s for all 41 run one after
-another. All 41 pass through ``dv/tb/run_top.py`` on the current RTL.
+generator, and the checker takes 3 to 5 s a case, 156 s for 41 of them run one after
+another. All 43 pass through ``dv/tb/run_top.py`` on the current RTL.
 
 Known failures
 --------------

@@ -419,17 +419,18 @@ the fitted valley that replaced it (see the known issues).
   and no run at the limit is made of TIMEOUT, READ_ERROR or ABORTED beats.
   `status_only_run_limit_short` switches output ready at fixed cycles, so a change of
   the decode timing can make it fail on that count and need new cycles.
-- The job-flow model ends a job BAD_PROFILE only when its page names a slot that the
-  setup never committed, so a profile rewritten during traffic is covered by the
-  `jobs_*` and `race_*` cases alone.
+- In the `flow_*` cases the job-flow model ends a job BAD_PROFILE only when its page
+  names a slot that the setup never committed, so a profile rewritten during traffic
+  is covered by the `jobs_*` and `race_*` cases alone. Their script model follows
+  table writes and commits, but cannot tell when a commit ends, so it judges no job
+  created while a commit may still run.
 - The exact cycles of status-only beats and read requests are checked on every beat
-  and request of the `flow_*` cases and of 41 of the 49 `jobs_*` and `race_*` cases,
-  which leave a port trace for the job-flow checker. The other eight check the rules
-  at their aimed cycles only. Six have an event that the job-flow model has no rule
-  for: `jobs_input` (INPUT_ERROR of pages longer than one beat), `jobs_irq`
-  (`COMMIT_ERR`), `jobs_profile`, `race_profile` and `race_profile_before` (table
-  writes to a referenced profile) and `jobs_unmapped` (DECERR). `race_axil` and
-  `race_commit_read` have no job. `doc/verification.rst` lists them.
+  and request of the `flow_*` cases and of 43 of the 49 `jobs_*` and `race_*` cases,
+  which leave a port trace for the job-flow checker. The other six check the rules at
+  their aimed cycles only. Four have an event that the job-flow model has no rule for:
+  `jobs_input` (INPUT_ERROR of pages longer than one beat), `jobs_irq` and
+  `jobs_profile` (`COMMIT_ERR` of a bad table) and `jobs_unmapped` (DECERR).
+  `race_axil` and `race_commit_read` have no job. `doc/verification.rst` lists them.
 - The channel page of a job aborted during its conversion is free again in the cycle
   after the mark, as the Interface document says, but no port shows that cycle, because the
   next read can only complete after the conversion has read the strobe-count memory.
