@@ -116,3 +116,13 @@ def test_held_request_at_reset_is_kept_with_its_presentation():
     held = [req for req in model.requests if req.tag == 7]
     assert len(held) == 1
     assert (held[0].cycle, held[0].presented, held[0].epoch) == (229, 200, None)
+
+
+@pytest.mark.parametrize("resp, data, failing", [(3, 0, False), (0, 0, True), (3, 1, True)])
+def test_unmapped_read_must_get_decerr_and_zero(resp, data, failing):
+    lines = ["START 10", "X 10 1", "IR 10 1", "OR 10 1", "AR 100 0034", f"RD 102 {data:08x} {resp}",
+             "END 400"]
+    model = ScriptModel(config(jobs=[]), {}, {"0": load("default")}, REG)
+    model.load_trace(lines)
+    model.run()
+    assert any("unmapped 0x0034" in text for text in model.errors) == failing

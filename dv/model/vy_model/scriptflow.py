@@ -3,6 +3,9 @@
 from .jobflow import BAD_PROFILE, NEVER, TIMEOUT, FlowModel, Page, Request, header_fields
 
 
+DECERR = 3
+
+
 def label_pages(lines, page_jobs):
     """Trace lines with the plan job of every script page. The testbench names a page
     by its script label and the cycle in which the port accepted its first beat
@@ -51,10 +54,32 @@ class ScriptModel(FlowModel):
 
     def register_events(self):
         """A refused profile write changes nothing, so only its response is judged,
-        once the jobs that may reference the profile are known."""
+        once the jobs that may reference the profile are known. An access to an
+        unmapped address must get DECERR, and a read of one must return 0."""
         self.refused = [w for w in self.writes if w["resp"] != 0 and self.profile_of(w["addr"]) is not None]
-        self.writes = [w for w in self.writes if not any(w is r for r in self.refused)]
+        unmapped = [access for access in self.writes + self.reads if not self.mapped(access["addr"])]
+        for access in unmapped:
+            if "r" in access and (access["resp"] != DECERR or access["data"] != 0):
+                self.error(f"read of unmapped 0x{access['addr']:04x} at cycle {access['r']} got response "
+                           f"{access['resp']} and 0x{access['data']:08x}, expected DECERR and 0")
+            elif "b" in access and access["resp"] != DECERR:
+                self.error(f"write to unmapped 0x{access['addr']:04x} at cycle {access['b']} got response "
+                           f"{access['resp']}, expected DECERR")
+        self.writes = [w for w in self.writes if not any(w is r for r in self.refused + unmapped)]
+        self.reads = [r for r in self.reads if self.mapped(r["addr"])]
         super().register_events()
+
+    def mapped(self, addr):
+        reg = self.reg
+        if not hasattr(self, "addresses"):
+            self.addresses = {value for name, value in reg.items()
+                              if name.startswith("REG_") and isinstance(value, int)}
+            for slot in range(reg["NUM_PROFILES"]):
+                self.addresses |= {reg[f"REG_PROF_{name}"](slot) for name in ("ROWS", "COMMIT", "STATUS", "TIMING")}
+                for row in range(reg["MAX_ROWS"]):
+                    self.addresses.add(reg["REG_PROF_DEG"](slot, row))
+                    self.addresses |= {reg["REG_PROF_ENTRY"](slot, row, e) for e in range(reg["MAX_DEG"])}
+        return addr & ~3 in self.addresses
 
     def build_jobs(self):
         super().build_jobs()
