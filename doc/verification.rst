@@ -801,7 +801,9 @@ and the random traffic does not:
   fails the check.
 
 Scripts also clear ``PROTO_ERR`` with W1C writes, so ``IRQ_STATUS`` is judged with
-the clears of both ``PROTO_ERR`` and ``PACKET``.
+the clears of both ``PROTO_ERR`` and ``PACKET``. An access to an unmapped address must
+get DECERR, a read of one must return 0, and neither changes anything
+(``jobs_unmapped``).
 
 Two events of the scripts never happen in the random traffic, and the script model
 follows them as the Interface document gives them:
@@ -816,8 +818,8 @@ follows them as the Interface document gives them:
   reset before the expiry removes it, and an abort of such a job fails the check
   because the model does not follow it (``race_counter``, ``race_counter_wait``).
 
-43 of the 49 script cases are checked this way: every ``jobs_*`` and ``race_*`` case
-except the six below. Four of them have an event that the job-flow model has no rule
+44 of the 49 script cases are checked this way: every ``jobs_*`` and ``race_*`` case
+except the five below. Three of them have an event that the job-flow model has no rule
 for, and two have no job.
 
 ==========================  ============================================================
@@ -828,7 +830,6 @@ case                        event the job-flow model does not cover
                             beat)
 ``jobs_irq``,               ``COMMIT_ERR`` of commits of bad tables, which depends on
 ``jobs_profile``            the commit's checks of the table
-``jobs_unmapped``           DECERR on unmapped addresses, where the model wants OKAY
 ``race_axil``,              no job and no page, so there is no beat or request to time
 ``race_commit_read``
 ==========================  ============================================================
@@ -846,7 +847,7 @@ The trace costs no simulation time that we could measure. ``race_counter_wait``,
 the longest trace (5,873 lines), took 7.0 to 9.3 s of CPU with it and 6.3 to 9.5 s
 without it, in three runs each on the shared machine. The plan adds under a second to a
 generator, and the checker takes 3 to 5 s a case, 156 s for 41 of them run one after
-another. All 43 pass through ``dv/tb/run_top.py`` on the current RTL.
+another. All 44 pass through ``dv/tb/run_top.py`` on the current RTL.
 
 Known failures
 --------------

@@ -425,12 +425,12 @@ the fitted valley that replaced it (see the known issues).
   table writes and commits, but cannot tell when a commit ends, so it judges no job
   created while a commit may still run.
 - The exact cycles of status-only beats and read requests are checked on every beat
-  and request of the `flow_*` cases and of 43 of the 49 `jobs_*` and `race_*` cases,
-  which leave a port trace for the job-flow checker. The other six check the rules at
-  their aimed cycles only. Four have an event that the job-flow model has no rule for:
-  `jobs_input` (INPUT_ERROR of pages longer than one beat), `jobs_irq` and
-  `jobs_profile` (`COMMIT_ERR` of a bad table) and `jobs_unmapped` (DECERR).
-  `race_axil` and `race_commit_read` have no job. `doc/verification.rst` lists them.
+  and request of the `flow_*` cases and of 44 of the 49 `jobs_*` and `race_*` cases,
+  which leave a port trace for the job-flow checker. The other five check the rules at
+  their aimed cycles only. Three have an event that the job-flow model has no rule
+  for: `jobs_input` (INPUT_ERROR of pages longer than one beat), and `jobs_irq` and
+  `jobs_profile` (`COMMIT_ERR` of a bad table). `race_axil` and `race_commit_read`
+  have no job. `doc/verification.rst` lists them.
 - The channel page of a job aborted during its conversion is free again in the cycle
   after the mark, as the Interface document says, but no port shows that cycle, because the
   next read can only complete after the conversion has read the strobe-count memory.
