@@ -837,9 +837,9 @@ case                        event the job-flow model does not cover
 The cases with the most beats and requests are ``race_counter_wait`` (26 status-only
 beats and 13 requests), ``race_live_release`` (16 and 16), ``race_counter`` (10 and 6),
 ``race_cfg_ofs`` (6 and 9) and ``race_irq_packet`` (8 and 8).
-``jobs_disable``, ``jobs_reset``, ``race_abort_finish``, ``race_cfg_ctrl``,
-``race_cfg_gamma`` and ``race_cfg_itermax`` have neither, and there the checker times
-the decode packets only. The checker fails the trace of ``race_output`` when one of
+``jobs_disable``, ``jobs_reset``, ``jobs_unmapped``, ``race_abort_finish``,
+``race_cfg_ctrl``, ``race_cfg_gamma``, ``race_cfg_itermax`` and ``race_profile`` have
+neither, and there the checker times the decode packets only. The checker fails the trace of ``race_output`` when one of
 its status-only beats or one of its requests is moved by a cycle in the trace, and
 that of ``race_counter`` when the TIMEOUT beat of its job without TLAST is.
 
