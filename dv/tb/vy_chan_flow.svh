@@ -4,7 +4,8 @@ typedef enum int {
   FateNormal = 0,
   FateErrorBefore = 1,
   FateErrorAfter = 2,
-  FateLost = 3
+  FateLost = 3,
+  FateShort = 4
 } fate_e;
 
 typedef struct {
@@ -22,6 +23,8 @@ flow_request_t flow_requests[$];
 int flow_job_of_tag[NumTags] = '{default: -1};
 bit flow_tag_blocked[NumTags] = '{default: 0};
 int flow_next_job = 0;
+int flow_arrived = 0;
+int flow_arrival_limit = -1;
 longint flow_next_arrival = 0;
 int flow_resets = 0;
 bit flow_hold_arrivals = 0;
@@ -94,6 +97,10 @@ function automatic void flow_accept(rd_req_t request);
       ))
     entry.fate = FateLost;
   else entry.fate = FateNormal;
+  // A fate knob of the tag overrides the draw, so that an aimed case can pick the end
+  // of each job
+  if (knob.exists($sformatf("fate_tag%0d", entry.tag)))
+    entry.fate = fate_e'(get_knob($sformatf("fate_tag%0d", entry.tag), 0));
   if (percent("serve_long_percent"))
     entry.due = cycle + longint'(rnd_range(rng_flow, 1, get_knob("serve_long_max", 1)));
   else entry.due = cycle + longint'(rnd_range(rng_flow, 1, get_knob("serve_delay_max", 1)));
@@ -141,6 +148,7 @@ function automatic bit flow_arrival_due();
   int timed = get_knob("timed_job", -1);
   int backlog = get_knob("arrival_backlog", 0);
   if (flow_next_job >= jobs.size() || flow_hold_arrivals || cycle < flow_next_arrival) return 1'b0;
+  if (flow_arrival_limit >= 0 && flow_next_job >= flow_arrival_limit) return 1'b0;
   if (flow_arrivals_over()) return 1'b0;
   if (flow_next_job == timed && cycle < flow_start + get_knob("timed_after", 0)) return 1'b0;
   if (backlog > 0 && flow_next_job > timed && flow_backlog() >= backlog) return 1'b0;
@@ -236,18 +244,29 @@ task automatic flow_serve(flow_request_t request);
   int pages = page_count(request.step);
   int send = pages;
   bit done = 1'b1;
-  if (request.fate == FateErrorBefore) send = int'(rnd_range(rng_flow, 0, pages - 1));
+  if (request.fate == FateErrorBefore) begin
+    send = int'(rnd_range(rng_flow, 0, pages - 1));
+    if (get_knob("err_before_pages", -1) >= 0)
+      send = get_knob("err_before_pages", 0) < pages ? get_knob("err_before_pages", 0) : pages - 1;
+  end
   if (request.fate == FateLost && !percent("late_pages_percent")) send = 0;
+  // Only a fate knob picks a short read, whose missing pages make the next page an
+  // input error
+  if (request.fate == FateShort) send = get_knob("short_pages", 1);
   if (request.job < 0 || jobs[request.job].pages[first_page(request.step)] < 0) send = 0;
   for (int k = 0; k < send && done; k++) begin
     flow_send_page(jobs[request.job].pages[first_page(request.step)+k], flow_header(
                    request.job, request.step, k, request.epoch), request.job, done);
   end
 
-  // An error before the last page must reach the block before any other page
+  // An error before the last page must reach the block before any other page. An
+  // error with no page before it can wait err_before_delay cycles, and other pages go
+  // on meanwhile, so that an aimed case can place it.
   if (request.fate == FateErrorBefore) begin
-    flow_queue_response(request.tag, 1'b1, request.epoch, cycle);
-    while (flow_tag_blocked[request.tag]) @(negedge clk_i);
+    flow_queue_response(request.tag, 1'b1, request.epoch,
+                        cycle + longint'(send == 0 ? get_knob("err_before_delay", 0) : 0));
+    if (send > 0 || get_knob("err_before_delay", 0) == 0)
+      while (flow_tag_blocked[request.tag]) @(negedge clk_i);
   end else begin
     flow_queue_response(request.tag, request.fate == FateErrorAfter, request.epoch,
                         cycle + longint'(rnd_range(rng_flow, 0, get_knob("rsp_delay_max", 0))));
@@ -263,6 +282,7 @@ task automatic flow_arrive();
   flow_job_of_tag[tag] = job;
   flow_send_page(jobs[job].pages[0], flow_header(job, 0, 0, epoch), job, done,
                  jobs[job].first_beats);
+  flow_arrived = job + 1;
   if (percent("arrival_long_percent"))
     flow_next_arrival = cycle + longint'(rnd_range(rng_flow, 1, get_knob("arrival_long_max", 1)));
   else flow_next_arrival = cycle + longint'(rnd_range(rng_flow, 0, get_knob("arrival_gap_max", 0)));
