@@ -366,17 +366,15 @@ class Script:
         self.configured = dict(
             epoch=self.epoch, iter_max=list(self.iter_max),
             read_timeout=REG.get("READ_TIMEOUT_RESET", 0), wait_limit=REG.get("WAIT_LIMIT_RESET", 0),
-            setup_slots=sorted(self.profiles_timed),
+            slots={str(slot): self.profile.name for slot in sorted(self.profiles_timed)},
             offsets={str(s): [int(v) for v in o] for s, o in self.offsets.items()},
             gamma=list(self.gamma),
             llr={str(s): [int(v) for v in t] for s, t in self.tables.items()})
 
     def model(self):
-        jobs = [dict(tag=j["tag"], slot=j["slot"], last_step=j["last_step"], decodes=j["decodes"])
-                for j in self.plan]
-        slots = {str(slot): self.profile.name for slot in sorted(self.profiles_timed)}
-        return dict(name=self.name, **self.configured, slots=slots, jobs=jobs,
-                    page_jobs=self.page_jobs)
+        jobs = [dict(tag=j["tag"], slot=j["slot"], last_step=j["last_step"], profile=self.profile.name,
+                     decodes=j["decodes"]) for j in self.plan]
+        return dict(name=self.name, **self.configured, jobs=jobs, page_jobs=self.page_jobs)
 
     def decisions(self):
         return {f"j{k}s{step}": decisions for k, job in enumerate(self.plan)

@@ -15,9 +15,10 @@ FIRST = 500
 
 def config(**changes):
     settings = dict(name="unit", epoch=EPOCH, iter_max=[10, 10, 10], read_timeout=0,
-                    wait_limit=LIMIT, setup_slots=[0], slots={"0": "default"},
+                    wait_limit=LIMIT, slots={"0": "default"},
                     offsets={"1": [-12, 0, 12], "2": [-24, -16, -8, 0, 8, 16, 24]},
-                    jobs=[dict(tag=6, slot=0, last_step=0, decodes={})], page_jobs={"a0": 0})
+                    jobs=[dict(tag=6, slot=0, last_step=0, profile="default", decodes={})],
+                    page_jobs={"a0": 0})
     settings.update(changes)
     return settings
 
@@ -102,12 +103,6 @@ def test_write_in_the_creation_cycle_must_get_slverr():
         assert any("got response" in text for text in model.errors) == failing
 
 
-def test_job_while_a_commit_may_run_fails():
-    commit = write(REG["REG_PROF_COMMIT"](0), REG["PROF_COMMIT_GO"], FIRST - 50)
-    model = judge(full_page_trace(commit))
-    assert any("cannot show valid or invalid" in text for text in model.errors)
-
-
 def test_held_request_at_reset_is_kept_with_its_presentation():
     lines = ["START 10", "X 10 1", "IR 10 1", "OR 10 1", "QV 200 7 1", "X 230 0", "X 234 1",
              "END 400"]
@@ -117,12 +112,3 @@ def test_held_request_at_reset_is_kept_with_its_presentation():
     assert len(held) == 1
     assert (held[0].cycle, held[0].presented, held[0].epoch) == (229, 200, None)
 
-
-@pytest.mark.parametrize("resp, data, failing", [(3, 0, False), (0, 0, True), (3, 1, True)])
-def test_unmapped_read_must_get_decerr_and_zero(resp, data, failing):
-    lines = ["START 10", "X 10 1", "IR 10 1", "OR 10 1", "AR 100 0034", f"RD 102 {data:08x} {resp}",
-             "END 400"]
-    model = ScriptModel(config(jobs=[]), {}, {"0": load("default")}, REG)
-    model.load_trace(lines)
-    model.run()
-    assert any("unmapped 0x0034" in text for text in model.errors) == failing

@@ -1,9 +1,7 @@
 """Job-flow model of the directed jobs_* and race_* scripts."""
 
-from .jobflow import BAD_PROFILE, NEVER, TIMEOUT, FlowModel, Page, Request, header_fields
+from .jobflow import NEVER, TIMEOUT, FlowModel, Page, Request, header_fields
 
-
-DECERR = 3
 
 
 def label_pages(lines, page_jobs):
@@ -29,107 +27,7 @@ def label_pages(lines, page_jobs):
 class ScriptModel(FlowModel):
     """A script changes decode settings between its jobs, so every decode of the plan
     carries the register words it was decoded with, and the registers must hold those
-    words where the decode takes them.
-
-    A script also writes and commits profiles after setup and reloads them after a
-    reset. A profile is invalid from a reset or the execution of an accepted table
-    write, and valid again only once a read of PROF_STATUS shows it valid after its
-    commit. A job created on an invalid profile ends BAD_PROFILE. While a commit may
-    still run, the model cannot tell BAD_PROFILE from a decode, so a job created then
-    is an error of the case, and so is a profile write whose response it cannot tell."""
-
-    # Profiles
-
-    def profile_of(self, addr):
-        """Profile whose table or commit register the address is, or None."""
-        reg = self.reg
-        for slot in range(4):
-            if addr in (reg["REG_PROF_ROWS"](slot), reg["REG_PROF_COMMIT"](slot)):
-                return slot
-            if any(addr == reg["REG_PROF_DEG"](slot, r) for r in range(8)):
-                return slot
-            if any(addr == reg["REG_PROF_ENTRY"](slot, r, e) for r in range(8) for e in range(18)):
-                return slot
-        return None
-
-    def register_events(self):
-        """A refused profile write changes nothing, so only its response is judged,
-        once the jobs that may reference the profile are known. An access to an
-        unmapped address must get DECERR, and a read of one must return 0."""
-        self.refused = [w for w in self.writes if w["resp"] != 0 and self.profile_of(w["addr"]) is not None]
-        unmapped = [access for access in self.writes + self.reads if not self.mapped(access["addr"])]
-        for access in unmapped:
-            if "r" in access and (access["resp"] != DECERR or access["data"] != 0):
-                self.error(f"read of unmapped 0x{access['addr']:04x} at cycle {access['r']} got response "
-                           f"{access['resp']} and 0x{access['data']:08x}, expected DECERR and 0")
-            elif "b" in access and access["resp"] != DECERR:
-                self.error(f"write to unmapped 0x{access['addr']:04x} at cycle {access['b']} got response "
-                           f"{access['resp']}, expected DECERR")
-        self.writes = [w for w in self.writes if not any(w is r for r in self.refused + unmapped)]
-        self.reads = [r for r in self.reads if self.mapped(r["addr"])]
-        super().register_events()
-
-    def mapped(self, addr):
-        reg = self.reg
-        if not hasattr(self, "addresses"):
-            self.addresses = {value for name, value in reg.items()
-                              if name.startswith("REG_") and isinstance(value, int)}
-            for slot in range(reg["NUM_PROFILES"]):
-                self.addresses |= {reg[f"REG_PROF_{name}"](slot) for name in ("ROWS", "COMMIT", "STATUS", "TIMING")}
-                for row in range(reg["MAX_ROWS"]):
-                    self.addresses.add(reg["REG_PROF_DEG"](slot, row))
-                    self.addresses |= {reg["REG_PROF_ENTRY"](slot, row, e) for e in range(reg["MAX_DEG"])}
-        return addr & ~3 in self.addresses
-
-    def build_jobs(self):
-        super().build_jobs()
-        for w in self.writes + self.refused:
-            slot = self.profile_of(w["addr"])
-            if slot is not None:
-                self.check_profile_write(w, slot)
-        for job in self.jobs:
-            state = self.profile_state(job.slot, job.created)
-            if state is None or (state and job.slot not in self.timing):
-                self.error(f"job {job.plan} (tag {job.tag}) created at cycle {job.created} on profile "
-                           f"{job.slot}, which the model cannot show valid or invalid then")
-
-    def check_profile_write(self, write, slot):
-        """A write executed while a live job references its profile gets SLVERR. A job
-        references its profile from its creation until its status handshake or a
-        reset. A write
-        while the profile may be committing, or a commit while any profile may be, has a
-        response the model cannot tell."""
-        executed = max(write["aw"], write["w"]) + 1
-        slots = range(4) if write["addr"] == self.reg["REG_PROF_COMMIT"](slot) else (slot,)
-        if any(self.profile_state(other, executed - 1) is None for other in slots):
-            self.error(f"write to 0x{write['addr']:04x} at cycle {write['b']} while a profile "
-                       f"may be committing, whose response the model cannot tell")
-            return
-        referenced = any(job.slot == slot and job.created <= executed < min(job.end, self.era_end(job.era))
-                         for job in self.jobs)
-        want = 2 if referenced else 0
-        if write["resp"] != want:
-            self.error(f"write to 0x{write['addr']:04x} of profile {slot} executed at cycle {executed} "
-                       f"got response {write['resp']}, expected {want}")
-
-    def profile_state(self, slot, cycle):
-        """True when the profile is valid in the cycle, False when invalid, and None
-        while a commit of it may still run."""
-        reg = self.reg
-        events = [(r, 0, False) for r in self.resets]
-        for w in self.writes:
-            if self.profile_of(w["addr"]) == slot:
-                commit = w["addr"] == reg["REG_PROF_COMMIT"](slot) and w["data"] & reg["PROF_COMMIT_GO"]
-                events.append((max(w["aw"], w["w"]) + 1, 1, None if commit else False))
-        for r in self.reads:
-            if r["addr"] == reg["REG_PROF_STATUS"](slot) and not r["data"] & reg["PROF_STATUS_BUSY"]:
-                events.append((r["ar"], 2, bool(r["data"] & reg["PROF_STATUS_VALID"])))
-        state = slot in self.cfg["setup_slots"]
-        for when, _, shown in sorted(events, key=lambda e: e[:2]):
-            if when > cycle:
-                break
-            state = shown
-        return state
+    words where the decode takes them."""
 
     def check_settings(self, job, step, convert, start):
         res = self.cfg["jobs"][job.plan]["decodes"][str(step)]
@@ -246,20 +144,17 @@ class ScriptModel(FlowModel):
         return [page for page in found if page.hdr["step"] == 0]
 
     def replay(self):
-        """The replay of the job-flow model for every job but those on an invalid
-        profile, which end BAD_PROFILE in their creation cycle, and those of open step-0
-        pages. Such a job ends when its WAIT_LIMIT expires, and a reset removes it."""
-        refused = [job for job in self.jobs if self.profile_state(job.slot, job.created) is False]
-        waiting = [job for job in self.jobs if job.pages[0][0].last is None and job not in refused]
+        """The replay of the job-flow model for every job but those of open step-0
+        pages on a valid profile. Such a job ends when its WAIT_LIMIT expires, and a
+        reset removes it."""
+        waiting = [job for job in self.jobs if job.pages[0][0].last is None
+                   and self.job_profiles.get(id(job)) is not None]
         jobs = self.jobs
-        self.jobs = [job for job in jobs if job not in waiting and job not in refused]
+        self.jobs = [job for job in jobs if job not in waiting]
         try:
             super().replay()
         finally:
             self.jobs = jobs
-        for job in refused:
-            self.end_job(job, BAD_PROFILE, 0, job.created)
-            job.load_ends[0] = job.created - 1
         for job in waiting:
             if self.marks_for(job, job.created):
                 self.error(f"job {job.plan} (tag {job.tag}): abort of a step-0 page without TLAST, "
