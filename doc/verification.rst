@@ -892,25 +892,12 @@ its tag. The plan holds the model's decode of every read a job can reach, with t
 has written by then. The ``race_cfg_*`` cases give the decode they aim at instead.
 The testbench names each page by its script label and the cycle of its first beat
 (``PL`` in the trace), and ``dv/model/vy_model/scriptflow.py`` turns that into the job
-of the plan. On top of the job-flow model it checks two things that scripts change
-and the random traffic does not:
-
-- the settings words of each decode must be in the registers where the decode takes
-  them, as for the flow cases, but per decode rather than per case;
-- profiles written and committed during the script. A profile is invalid from a
-  reset or the execution of an accepted table write, and valid again once a read of
-  ``PROF_STATUS`` shows it valid and idle after its commit, and a job created on an
-  invalid profile ends BAD_PROFILE in its creation cycle. A profile write executed
-  while a live job references the profile must get SLVERR, and a job references its
-  profile from its creation until its status handshake or a reset
-  (``race_profile``, ``race_profile_before``). The model cannot tell when a commit
-  ends, so a job created, or a profile write executed, while a commit may still run
-  fails the check.
-
-Scripts also clear ``PROTO_ERR`` with W1C writes, so ``IRQ_STATUS`` is judged with
-the clears of both ``PROTO_ERR`` and ``PACKET``. An access to an unmapped address must
-get DECERR, a read of one must return 0, and neither changes anything
-(``jobs_unmapped``).
+of the plan. Scripts change the decode settings between their jobs, so the settings
+words of each decode must be in the registers where the decode takes them, as for the
+flow cases but per decode rather than per case. Profile writes and commits of a script
+are judged by the rules of the job-flow model, and every job of the plan decodes on
+the default profile. Scripts also clear ``PROTO_ERR`` with W1C writes, so
+``IRQ_STATUS`` is judged with the clears of both ``PROTO_ERR`` and ``PACKET``.
 
 Two events of the scripts never happen in the random traffic, and the script model
 follows them as the Interface document gives them:
@@ -925,8 +912,8 @@ follows them as the Interface document gives them:
   reset before the expiry removes it, and an abort of such a job fails the check
   because the model does not follow it (``race_counter``, ``race_counter_wait``).
 
-44 of the 49 script cases are checked this way: every ``jobs_*`` and ``race_*`` case
-except the five below. Three of them have an event that the job-flow model has no rule
+41 of the 49 script cases are checked this way: every ``jobs_*`` and ``race_*`` case
+except the eight below. Six of them have an event that the job-flow model has no rule
 for, and two have no job.
 
 ==========================  ============================================================
@@ -937,6 +924,10 @@ case                        event the job-flow model does not cover
                             beat)
 ``jobs_irq``,               ``COMMIT_ERR`` of commits of bad tables, which depends on
 ``jobs_profile``            the commit's checks of the table
+``jobs_unmapped``,          reads of ``PROF_ENTRY`` or ``PROF_DEG``, which fail a trace
+``race_profile``,           because the job-flow model does not place the table writes
+``race_profile_before``     that such a read holds back (``jobs_unmapped`` also gets
+                            DECERR on unmapped addresses, where the model wants OKAY)
 ``race_axil``,              no job and no page, so there is no beat or request to time
 ``race_commit_read``
 ==========================  ============================================================
@@ -944,9 +935,9 @@ case                        event the job-flow model does not cover
 The cases with the most beats and requests are ``race_counter_wait`` (26 status-only
 beats and 13 requests), ``race_live_release`` (16 and 16), ``race_counter`` (10 and 6),
 ``race_cfg_ofs`` (6 and 9) and ``race_irq_packet`` (8 and 8).
-``jobs_disable``, ``jobs_reset``, ``jobs_unmapped``, ``race_abort_finish``,
-``race_cfg_ctrl``, ``race_cfg_gamma``, ``race_cfg_itermax`` and ``race_profile`` have
-neither, and there the checker times the decode packets only. The checker fails the trace of ``race_output`` when one of
+``jobs_disable``, ``jobs_reset``, ``race_abort_finish``, ``race_cfg_ctrl``,
+``race_cfg_gamma`` and ``race_cfg_itermax`` have neither, and there the checker times
+the decode packets only. The checker fails the trace of ``race_output`` when one of
 its status-only beats or one of its requests is moved by a cycle in the trace, and
 that of ``race_counter`` when the TIMEOUT beat of its job without TLAST is.
 
@@ -954,7 +945,7 @@ The trace costs no simulation time that we could measure. ``race_counter_wait``,
 the longest trace (5,873 lines), took 7.0 to 9.3 s of CPU with it and 6.3 to 9.5 s
 without it, in three runs each on the shared machine. The plan adds under a second to a
 generator, and the checker takes 3 to 5 s a case, 156 s for 41 of them run one after
-another. All 44 pass through ``dv/tb/run_top.py`` on the current RTL.
+another. All 41 pass through ``dv/tb/run_top.py`` on the current RTL.
 
 Known failures
 --------------

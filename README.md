@@ -429,12 +429,13 @@ the fitted valley that replaced it (see the known issues).
   read of a profile table in a flow trace fails the check, because the model does not
   place the table writes it holds back.
 - The exact cycles of status-only beats and read requests are checked on every beat
-  and request of the `flow_*` cases and of 44 of the 49 `jobs_*` and `race_*` cases,
-  which leave a port trace for the job-flow checker. The other five check the rules at
-  their aimed cycles only. Three have an event that the job-flow model has no rule
-  for: `jobs_input` (INPUT_ERROR of pages longer than one beat), and `jobs_irq` and
-  `jobs_profile` (`COMMIT_ERR` of a bad table). `race_axil` and `race_commit_read`
-  have no job. `doc/verification.rst` lists them.
+  and request of the `flow_*` cases and of 41 of the 49 `jobs_*` and `race_*` cases,
+  which leave a port trace for the job-flow checker. The other eight check the rules
+  at their aimed cycles only. Six have an event that the job-flow model has no rule
+  for: `jobs_input` (INPUT_ERROR of pages longer than one beat), `jobs_irq` and
+  `jobs_profile` (`COMMIT_ERR` of a bad table), and `jobs_unmapped`, `race_profile`
+  and `race_profile_before` (reads of a profile table). `race_axil` and
+  `race_commit_read` have no job. `doc/verification.rst` lists them.
 - The channel page of a job aborted during its conversion is free again in the cycle
   after the mark, as the Interface document says, but no port shows that cycle, because the
   next read can only complete after the conversion has read the strobe-count memory.
