@@ -873,6 +873,80 @@ Y + d. For d = 0 both reach it together and tag 3 expires one cycle after tag 2.
 with a ``CNT_TIMEOUT`` read aimed at each of those cycles and the one before, one read
 per run because a read takes three cycles, and checks the order of the status packets.
 
+Directed scripts in the job-flow checker
+----------------------------------------
+
+The ``CYCLE`` lines of a script check the cycles it aims at, and the job-flow checker
+checks the rest. A ``jobs_*`` or ``race_*`` case whose case file names the
+``check_flow`` checker leaves the same port trace as the ``flow_*`` cases, from the
+end of setup to the end of the drain, and goes through the job-flow model as well as
+through its own script checks. So every status-only beat and every read request of
+the case is checked at its exact cycle, not only the ones the script aims at,
+together with the end decision of every decode packet, the counters, ``STATUS`` and
+``IRQ_STATUS`` wherever the script reads them.
+
+``gen_jobs.py`` writes the model's plan for it in ``model.json``. Every step-0 page of
+the script starts a job of the plan and every later read belongs to the latest job of
+its tag. The plan holds the model's decode of every read a job can reach, with the
+``ITER_MAX``, ``GAMMA`` and LLR words it was decoded with, which are those the script
+has written by then. The ``race_cfg_*`` cases give the decode they aim at instead.
+The testbench names each page by its script label and the cycle of its first beat
+(``PL`` in the trace), and ``dv/model/vy_model/scriptflow.py`` turns that into the job
+of the plan. Scripts change the decode settings between their jobs, so the settings
+words of each decode must be in the registers where the decode takes them, as for the
+flow cases but per decode rather than per case. Profile writes and commits of a script
+are judged by the rules of the job-flow model, and every job of the plan decodes on
+the default profile. Scripts also clear ``PROTO_ERR`` with W1C writes, so
+``IRQ_STATUS`` is judged with the clears of both ``PROTO_ERR`` and ``PACKET``.
+
+Two events of the scripts never happen in the random traffic, and the script model
+follows them as the Interface document gives them:
+
+- a request presented and still held at the port when a reset comes is never
+  accepted, so its trace has a presentation cycle (``QV``) but no epoch or offsets.
+  Its presentation cycle is checked like any other, and its fields are not
+  (``jobs_reset_read``);
+- a step-0 page whose TLAST never comes creates a job whose read never completes.
+  The job ends TIMEOUT when its ``WAIT_LIMIT`` expires, in turn with the other
+  expiries, and its page freezes the read timers of other jobs up to that cycle. A
+  reset before the expiry removes it, and an abort of such a job fails the check
+  because the model does not follow it (``race_counter``, ``race_counter_wait``).
+
+41 of the 49 script cases are checked this way: every ``jobs_*`` and ``race_*`` case
+except the eight below. Six of them have an event that the job-flow model has no rule
+for, and two have no job.
+
+==========================  ============================================================
+case                        event the job-flow model does not cover
+==========================  ============================================================
+``jobs_input``              pages of 71 and 73 beats, a wrong strobe order and a header
+                            change inside a page (INPUT_ERROR of a page longer than one
+                            beat)
+``jobs_irq``,               ``COMMIT_ERR`` of commits of bad tables, which depends on
+``jobs_profile``            the commit's checks of the table
+``jobs_unmapped``,          reads of ``PROF_ENTRY`` or ``PROF_DEG``, which fail a trace
+``race_profile``,           because the job-flow model does not place the table writes
+``race_profile_before``     that such a read holds back (``jobs_unmapped`` also gets
+                            DECERR on unmapped addresses, where the model wants OKAY)
+``race_axil``,              no job and no page, so there is no beat or request to time
+``race_commit_read``
+==========================  ============================================================
+
+The cases with the most beats and requests are ``race_counter_wait`` (26 status-only
+beats and 13 requests), ``race_live_release`` (16 and 16), ``race_counter`` (10 and 6),
+``race_cfg_ofs`` (6 and 9) and ``race_irq_packet`` (8 and 8).
+``jobs_disable``, ``jobs_reset``, ``race_abort_finish``, ``race_cfg_ctrl``,
+``race_cfg_gamma`` and ``race_cfg_itermax`` have neither, and there the checker times
+the decode packets only. The checker fails the trace of ``race_output`` when one of
+its status-only beats or one of its requests is moved by a cycle in the trace, and
+that of ``race_counter`` when the TIMEOUT beat of its job without TLAST is.
+
+The trace costs no simulation time that we could measure. ``race_counter_wait``, with
+the longest trace (5,873 lines), took 7.0 to 9.3 s of CPU with it and 6.3 to 9.5 s
+without it, in three runs each on the shared machine. The plan adds under a second to a
+generator, and the checker takes 3 to 5 s a case, 156 s for 41 of them run one after
+another. All 41 pass through ``dv/tb/run_top.py`` on the current RTL.
+
 Known failures
 --------------
 
