@@ -175,14 +175,14 @@ on the same RTL.
 | lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 17.1 minutes (1,027 s) in the `.ci/run` above, on coverage builds beside two layouts | `make lint elab test` |
 | size of the RTL | 7,000 to 9,500 lines, a guide only | 9,413 lines of SystemVerilog in `rtl/` outside `rtl/track`, and 2,544 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 14,127 to 14,613 in the lanes (8,409 to 8,853 without the selector), and 14,567 for `vy_ecn` synthesized alone as its layout unit | `make synth` |
-| cells of the whole design | 0.7 to 1 million | 1,324,316 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 14.5 minutes beside two layouts | `make synth` |
+| cells of the whole design | 0.7 to 1 million | 1,324,539 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 15 minutes beside two layouts | `make synth` |
 | macros | about 280 register files and 32 RAMs | 305 `fakeregfile_128x64` (177 in the top, 4 in each lane) and 32 `fakeram_256x64` | `make synth` |
-| slack of the synthesized design at 425 MHz before placement, setup at the slow corner and hold at the fast corner | at least 0 | setup +352.5 ps (TNS 0), worst path from the read-response port `rd_rsp_i` through `vy_rrc` to the long-page flag of `vy_ingest_strobe`; hold +1.4 ps (TNS 0) | `make synth` |
+| slack of the synthesized design at 425 MHz before placement, setup at the slow corner and hold at the fast corner | at least 0 | setup +270.9 ps (TNS 0), worst path from the read-response port `rd_rsp_i` through `vy_rrc` to the long-page flag of `vy_ingest_strobe`; hold +1.4 ps (TNS 0) | `make synth` |
 | synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass | `make gate-reset-top` |
 | the same with X on every data input while its valid is low | pass | pass | `make gate-reset-top` |
 | each lane netlist alone leaves reset from X with its macro enables, buffer addresses and valids known | pass | pass for `vy_cnp_lane` and `vy_vnp_lane` | `make gate-reset-cnp`, `make gate-reset-vnp` |
-| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (simulated in 59 s) | `make gate-smoke` |
-| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 131 s and 129 s | `make gate-soft` |
+| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (simulated in 61 s) | `make gate-smoke` |
+| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 110 s and 110 s | `make gate-soft` |
 | `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized | `make gate-smoke` |
 | `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 18,989 cells and 4 macros on 7,087 um2, 0 unrouted nets, 0 router DRC violations, 1,102 hold buffers, setup +71.5 ps (WC) and +213.4 ps (BC), hold +69.7 ps (WC) and +13.5 ps (BC), recovery of `rst_ni` +1,165.2 and +1,111.2 ps, removal +72.8 and +155.6 ps, clock tree 239.2 to 364.3 ps at WC, 37 minutes, 6.2 GiB | `make pnr PNR_UNITS=vy_vnp_lane` |
 | `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. A run was started and stopped in synthesis at the end of the working time. Under the earlier constraints it routed clean with no negative slack (8,243 cells) | `make pnr PNR_UNITS=vy_regs` |
@@ -296,7 +296,7 @@ the fitted valley that replaced it (see the known issues).
 
 ## Known issues
 
-- The design is 1,324,316 cells in `make synth` against the planned 0.7 to 1 million.
+- The design is 1,324,539 cells in `make synth` against the planned 0.7 to 1 million.
   The 16 `vy_cnp_lane` instances take 745,040 (about 43,600 in their three ECNs with
   their selectors and 2,981 in the lane's own logic and buffer wrappers each), the 16
   `vy_vnp_lane` about 270,700 and `vy_ingest` about 122,000, of which 95,104 are its
