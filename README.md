@@ -141,10 +141,8 @@ fits in it.
 ## Measured results
 
 The figures of `make lint`, `elab`, `test`, `coverage`, `formal` and `mutants` below
-come from one `.ci/run` on the RTL of this release. After that run only the
-gate-level build of `dv/tb/run_top.py` (the lane wrappers, which `make test` does not
-use), the layout settings and the documents changed. `make synth` and `make gate` ran
-on the same RTL.
+come from one `.ci/run` on the RTL and testbenches of this release, and only the
+documents changed after it. `make synth` and `make gate` ran on the same RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -158,22 +156,22 @@ on the same RTL.
 | jobs live at once | 32 | 32 (`flow_grosbeak`) | `make test` |
 | profiles loaded at run time | up to 4 | 4, in the job-flow cases | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2, 2,000 codewords per point | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
-| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 469 of 469: 322 model tests (181 of the decoder's model, 141 of the tracker's), 18 check-node tests, 95 top-level cases and 34 tracker cases, with no known failure | `make test` |
+| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 533 of 533: 373 model tests (232 of the decoder's model, 141 of the tracker's), 18 check-node tests, 108 top-level cases and 34 tracker cases, with no known failure | `make test` |
 | reset in mid-traffic, and an access on every port in the first cycle after it | pass | pass (`jobs_reset`, `flow_linnet`) | `make test` |
 | Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 24 `lint_off` lines in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
 | unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
-| line and branch coverage of the RTL | 90 % each, every exclusion with a reason | lines 98.6 % (98.7 % with the listed waivers, each with its reason), branches 96.7 % (97.4 %), both blocks together; the decoder 99.4 % of lines and 98.1 % of branches, its units 94.9 to 100 % of lines and 93.6 to 100 % of branches, the tracker 95.9 % and 93.0 %. `make coverage` fails under 90 % in any unit or block | `make coverage` |
+| line and branch coverage of the RTL | 90 % each, every exclusion with a reason | lines 98.6 % (98.7 % with the listed waivers, each with its reason), branches 96.8 % (97.6 %), both blocks together; the decoder 99.4 % of lines and 98.2 % of branches, its units 94.9 to 100 % of lines and 93.6 to 100 % of branches, the tracker 95.9 % and 93.0 %. `make coverage` fails under 90 % in any unit or block | `make coverage` |
 | test-plan cover points hit | all | 34 of 34 of the decoder and 28 of 28 of the tracker | `make coverage` |
-| formal proofs, bounded ones with their depth | pass | 10 of 10 pass in the CI run: 7 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out` with the run of status-only beats, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_rrc`) in 157 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
+| formal proofs, bounded ones with their depth | pass | 10 of 10 pass in the CI run: 7 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out` with the run of status-only beats, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_rrc`) in 155 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` | `make formal` |
 | deliberate test mutants killed | 30 per block, half in control logic, at most 2 waived | 30 of 30 of the decoder (15 control, 15 datapath) and 30 of 30 of the tracker (15 control, 15 datapath), none waived | `make mutants` |
-| checker probes caught by the check they name | all | 7 of 7 at the input port in the CI run, and the two probes of the run of status-only beats, p08 and p09, killed by the job-flow checker when run alone | `make mutants` |
-| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 19.8 minutes (1,185 s) for the 60 drawn mutants and the 7 probes, with five builds at once and a peak of 2.9 GiB, within the `.ci/run` below | `make mutants` |
+| checker probes caught by the check they name | all | 9 of 9: 7 at the input port, and p08 and p09 on the run of status-only beats, caught by the job-flow checker | `make mutants` |
+| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 15.5 minutes (932 s) for the 60 drawn mutants and the 9 probes, with five builds at once and a peak of 3.1 GiB, within the `.ci/run` below | `make mutants` |
 | CPU time of the coverage build of `tb_top` | none | 676 s with clang at `-O1`, against 2,044 s with GCC at `-Os` (Verilator's default) and the same simulation speed, on 8 cores of the shared machine at a load of 15 to 40 | `make test` |
 | CPU time of one top-level mutant build | none | 34 s for m25 after the unchanged build filled the compiler cache (35 of its 39 compiler calls served from the cache), against 236 s for a whole build in eight groups with loops unrolled, on the shared machine | `make mutants` |
 | `make formal` on 8 cores | none | 9.4 minutes (563 s) wall and 1,212 s of CPU time (1,188 s user, 24 s system) for the 7 proofs, on the shared machine at a load of 20 to 40 | `make formal` |
-| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | 41.1 minutes (2,467 s) of wall time and 117.0 minutes of CPU time (110.2 user, 6.8 system) on 8 cores, beside two layouts and the gate-level runs, so the wall time is above the target there. No 2-core run has been tried | `.ci/run` |
-| lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 17.1 minutes (1,027 s) in the `.ci/run` above, on coverage builds beside two layouts | `make lint elab test` |
-| size of the RTL | 7,000 to 9,500 lines, a guide only | 9,413 lines of SystemVerilog in `rtl/` outside `rtl/track`, and 2,544 in the tracker's `rtl/track` | none |
+| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | 49.5 minutes (2,967 s) of wall time and 129.5 minutes of CPU time (121.4 user, 8.1 system) on 8 cores, beside two layouts and, for its first half, `make synth` and `make gate`, so the wall time is above the target there. No 2-core run has been tried | `.ci/run` |
+| lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 22.0 minutes (1,322 s) in the `.ci/run` above, on coverage builds beside two layouts | `make lint elab test` |
+| size of the RTL | 7,000 to 9,500 lines, a guide only | 9,422 lines of SystemVerilog in `rtl/` outside `rtl/track`, and 2,544 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 14,127 to 14,613 in the lanes (8,409 to 8,853 without the selector), and 14,567 for `vy_ecn` synthesized alone as its layout unit | `make synth` |
 | cells of the whole design | 0.7 to 1 million | 1,324,539 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 15 minutes beside two layouts | `make synth` |
 | macros | about 280 register files and 32 RAMs | 305 `fakeregfile_128x64` (177 in the top, 4 in each lane) and 32 `fakeram_256x64` | `make synth` |
