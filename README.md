@@ -183,22 +183,22 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 110 s and 110 s | `make gate-soft` |
 | `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized | `make gate-smoke` |
 | `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 18,989 cells and 4 macros on 7,087 um2, 0 unrouted nets, 0 router DRC violations, 1,102 hold buffers, setup +71.5 ps (WC) and +213.4 ps (BC), hold +69.7 ps (WC) and +13.5 ps (BC), recovery of `rst_ni` +1,165.2 and +1,111.2 ps, removal +72.8 and +155.6 ps, clock tree 239.2 to 364.3 ps at WC, 37 minutes, 6.2 GiB | `make pnr PNR_UNITS=vy_vnp_lane` |
-| `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. A run was started and stopped in synthesis at the end of the working time. Under the earlier constraints it routed clean with no negative slack (8,243 cells) | `make pnr PNR_UNITS=vy_regs` |
+| `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt, with a hold margin of 40 ps: 9,751 cells and 5 macros on a 4,603 um2 die at 56 % utilization, 0 unrouted nets, 0 router DRC violations, 417 hold buffers, setup +37.3 ps (WC) and +204.8 ps (BC), hold +57.2 ps (WC) and +19.6 ps (BC), recovery of `rst_ni` +688.1 and +847.9 ps, removal +117.4 and +184.0 ps, clock tree 146.3 to 178.8 ps at WC, 17 minutes, 4.3 GiB. The first attempt, with the margin of 20 ps, missed hold at BC by 0.4 ps at a macro pin of the register table | `make pnr PNR_UNITS=vy_regs` |
 | `vy_sel6of16` (the lane selector of `vy_ingest`, `W` = 6) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 6,430 cells on 1,702 um2, 0 unrouted nets, 0 router DRC violations, 86 hold buffers, setup +564.7 ps (WC) and +779.5 ps (BC), hold +76.4 ps (WC) and +8.0 ps (BC), clock tree 143.2 to 167.4 ps at WC, 10 minutes, 2.8 GiB. It has no flop with an asynchronous clear, so no recovery or removal check | `make pnr PNR_UNITS=vy_sel6of16` |
 | `vy_ingest_llr` (the LLR conversion of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. Under the earlier constraints it routed clean with no negative slack (25,319 cells) | `make pnr PNR_UNITS=vy_ingest_llr` |
 | `vy_ingest_strobe` (strobe collection, strobe-count memory and conversion control of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.1 ps: 6,325 cells and 6 macros on 7,667 um2 at 32 % utilization, 0 unrouted nets, 0 router DRC violations, 484 hold buffers, setup +19.3 ps (WC) and +245.4 ps (BC), hold +58.2 ps (WC) and -3.1 ps (BC), recovery of `rst_ni` +999.5 and +1,018.3 ps, removal +121.9 and +185.3 ps, clock tree 177.1 to 227.2 ps at WC, 9 minutes, 3.7 GiB. The miss is at the output `chw_valid_o`, launched straight from a flop on a BC tree of 95 ps, so it changes 151.9 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by the same 3.1 ps there | `make pnr PNR_UNITS=vy_ingest_strobe` |
-| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. A run was started and stopped at the end of the working time. It has never been laid out to the end, and the two misses under earlier constraints are in the known issues | `make pnr PNR_UNITS=vy_rrc` |
+| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed setup at WC in both attempts, by 319.9 ps at best: 33,357 cells on a 10,020 um2 die at 44 % utilization, 0 unrouted nets, 0 router DRC violations, 453 hold buffers, setup -319.9 ps (WC) and +109.9 ps (BC), hold +83.3 ps (WC) and +14.8 ps (BC), recovery of `rst_ni` +783.1 and +916.1 ps, removal +102.6 and +173.7 ps, clock tree 248.6 to 308.9 ps at WC, 61 minutes, 10.1 GiB. The miss is the path from `wait_release_tag_i` to `timeout_o`, about 780 ps of logic where the abort chain leaves `vy_rrc` 470 ps (20 %). The second attempt ran on the RTL that keeps the release, decode and abort inputs off `timeout_o`, and missed by 365.3 ps from `wait_release_tag_i` to `event_o[6]`, the ended-job event, which depends on the release by the rules of the Interface document. This is the first layout of `vy_rrc` to route clean | `make pnr PNR_UNITS=vy_rrc` |
 | `vy_ecn` (one ECN of the check-node lane, with its selector) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 14,967 cells on a 3,946 um2 die at 50 % utilization, 0 unrouted nets, 0 router DRC violations, 118 hold buffers, setup +286.7 ps (WC) and +484.9 ps (BC), hold +46.3 ps (WC) and +2.1 ps (BC), recovery of `rst_ni` +1,158.8 and +1,100.3 ps, removal +108.8 and +172.9 ps, clock tree 155.7 to 193.7 ps at WC, 35 minutes, 7.3 GiB, with AO221 and AO32 left out. The first attempt, with the stock hold repair, routed clean as well and missed hold at BC by 18.2 ps | `make pnr PNR_UNITS=vy_ecn` |
 | `vy_cnp_lane_pipe` (the lane's own logic: entry multiply, delay lines, buffer controls and macros, exit divide) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.9 ps at best: 4,827 cells and 4 macros on 5,095 um2, 0 unrouted nets, 0 router DRC violations, 157 hold buffers, setup +180.7 ps (WC) and +222.9 ps (BC), hold +40.3 ps (WC) and -3.9 ps (BC), recovery of `rst_ni` +1,009.9 and +1,033.5 ps, removal +135.6 and +194.4 ps, clock tree 147.1 to 193.4 ps at WC, 11 minutes, 3.1 GiB. The miss is at the output `fwd_ecn_b_o`, launched straight from a flop on a BC tree of 84 ps, so it changes 151.1 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by 21.2 ps | `make pnr PNR_UNITS=vy_cnp_lane_pipe` |
 | `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 4,673 cells and 11 macros on an 11,893 um2 die at 37 % utilization, 0 unrouted nets, 0 router DRC violations, 1,084 hold buffers, setup +157.3 ps (WC) and +240.2 ps (BC), hold +48.9 ps (WC) and +47.5 ps (BC), clock tree 200.7 to 207.7 ps at WC, 17 minutes, 4.3 GiB. It has no flop with an asynchronous clear, so no recovery or removal check. The macro data pins fed straight from the inputs need chains of hold buffers, so its repairs may insert more than the stock fifth of the instances (`syn/hold_buffers.tcl`). The first attempt stopped at clock tree synthesis, where the repair reached that limit with 720 buffers and -99.8 ps left | `make pnr PNR_UNITS=vy_mem_bank` |
 | `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. A run was started and stopped at the end of the working time. Under the earlier constraints it routed clean with no negative slack on its second attempt (21,411 cells) | `make pnr PNR_UNITS=vy_sched` |
-| `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out to the end | `make pnr PNR_UNITS=vy_mem_pipe` |
+| `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | not run to the end. A run was stopped in detailed routing at 13.0 GB, beside a layout and `.ci/run`, to keep the memory of the machine for the CI run, so it is not an attempt. Its repair after clock tree synthesis inserted 12,190 hold buffers (17.6 % more cell area) at the flops fed from its ports and met hold with the 20 ps margin. It has never been laid out to the end | `make pnr PNR_UNITS=vy_mem_pipe` |
 | `vy_rotate_write` (`vy_rotate` at `Width` 112, `Reverse` 1, the write rotator) on a 120 um square die | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out to the end | `make pnr PNR_UNITS=vy_rotate_write` |
 | `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out to the end | `make pnr PNR_UNITS=vy_rotate` |
 | `vy_synd_out` placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 1,794 cells on 1,024 um2, 0 unrouted nets, 0 router DRC violations, 44 hold buffers, setup +212.9 ps (WC) and +328.4 ps (BC), hold +58.5 ps (WC) and +8.4 ps (BC), recovery of `rst_ni` +1,081.9 and +1,059.2 ps, removal +168.8 and +214.7 ps, clock tree 118.7 to 129.9 ps at WC, 4 minutes, 1.7 GiB. The first attempt, with the stock hold repair, missed hold at BC by 8.0 ps at `pkt_done_o` | `make pnr PNR_UNITS=vy_synd_out` |
-| `vy_synd_dec` placed and routed alone at 35 % utilization | routed, no DRC, no negative slack at WC and BC | pass: 8,801 cells and 8 macros on 9,355 um2, 0 unrouted nets, 0 router DRC violations, 161 hold buffers, setup +86.4 ps (WC) and +207.7 ps (BC), hold +22.6 ps (WC) and +10.1 ps (BC), recovery of `rst_ni` +1,019.1 and +1,043.3 ps, removal +108.1 and +166.8 ps, clock tree 165.1 to 256.9 ps at WC, 18 minutes, 4.5 GiB | `make pnr PNR_UNITS=vy_synd_dec` |
+| `vy_synd_dec` placed and routed alone at 35 % utilization | routed, no DRC, no negative slack at WC and BC | pass: 9,148 cells and 8 macros on 9,355 um2, 0 unrouted nets, 0 router DRC violations, 508 hold buffers, setup +85.4 ps (WC) and +206.9 ps (BC), hold +42.1 ps (WC) and +11.9 ps (BC), recovery of `rst_ni` +1,020.7 and +1,044.8 ps, removal +107.5 and +166.7 ps, clock tree 165.1 to 256.9 ps at WC, 18 minutes, 5.0 GiB, with `end_valid_i` at the 60 % of the rest of the end decision | `make pnr PNR_UNITS=vy_synd_dec` |
 | `vy_synd_acc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. Under the earlier constraints it routed clean with no negative slack (25,224 cells) | `make pnr PNR_UNITS=vy_synd_acc` |
-| `vy_synd_prod` placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out (19,821 cells in `make synth SYNTH_TOP=vy_synd_prod`) | `make pnr PNR_UNITS=vy_synd_prod` |
+| `vy_synd_prod` placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC by 2.1 ps in its first attempt, between two flops of its hold register: 21,453 cells on a 5,285 um2 die at 53 % utilization, 0 unrouted nets, 0 router DRC violations, 1,042 hold buffers, setup +291.5 ps (WC) and +463.3 ps (BC), hold +60.3 ps (WC) and -2.1 ps (BC), recovery of `rst_ni` +1,175.4 and +1,108.6 ps, removal +96.1 and +167.7 ps, clock tree 185.4 to 212.8 ps at WC, 46 minutes, 6.1 GiB. Its first layout | `make pnr PNR_UNITS=vy_synd_prod` |
 | `vy_vnp_seq` (the delay lines of `vy_vnp` and its lane controls) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 3,481 cells on a 1,006 um2 die, 0 unrouted nets, 0 router DRC violations, 192 hold buffers, setup +135.2 ps (WC) and +189.3 ps (BC), hold +40.6 ps (WC) and +10.8 ps (BC), recovery of `rst_ni` +1,113.6 and +1,072.3 ps, removal +144.1 and +207.7 ps, clock tree 130.5 to 146.9 ps at WC, 5 minutes, 2.0 GiB. The first attempt, with the stock hold repair, missed hold at BC by 11.5 ps at a flop output | `make pnr PNR_UNITS=vy_vnp_seq` |
 | `vy_cnp_seq` (the sequencer of `vy_cnp` and its lane controls) placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 2,656 cells on 1,024 um2, 0 unrouted nets, 0 router DRC violations, 71 hold buffers, setup +37.9 ps (WC) and +308.6 ps (BC), hold +57.1 ps (WC) and +5.5 ps (BC), recovery of `rst_ni` +925.9 and +983.1 ps, removal +168.8 and +212.1 ps, clock tree 118.4 to 130.8 ps at WC, 5 minutes, 1.9 GiB. The first attempt missed setup at WC by 73.5 ps from `v2c_valid_i` to the exit coefficient, with the net split 67/33, and hold at BC by 16.0 ps. The split is now 60/40 | `make pnr PNR_UNITS=vy_cnp_seq` |
 | every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed. Under the unit budgets of `syn/constraint.sdc`, `vy_synd_out`, `vy_cnp_seq`, `vy_vnp_seq`, `vy_ecn`, `vy_vnp_lane`, `vy_sel6of16` and `vy_synd_dec` route clean with no negative slack at WC and BC. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC at a flop output, by 3.9 and 3.1 ps, after two attempts each. `vy_mem_bank` stopped at clock tree synthesis on hold at its macro inputs in its one attempt. Not laid out under these budgets: `vy_regs`, `vy_sched`, `vy_rrc`, `vy_ingest_llr`, `vy_mem_pipe`, both rotators, `vy_synd_acc` and `vy_synd_prod` | `make pnr` |
