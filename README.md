@@ -352,19 +352,20 @@ the fitted valley that replaced it (see the known issues).
   launches its other bits with 25 % where 33 or 50 % is due, and `rd_edge_o` of
   `vy_mem_pipe`, `ret_o` of `vy_sched` and `v2c_edge_o` of `vy_vnp_seq` with 33 % where
   50 % is due. The layouts of the units are checked against these shares as they are.
-- `vy_rrc` missed place and route twice before its FIFOs changed. At the flow's 50 %
-  utilization the router still had 6,911 violations in its second pass when the
-  out-of-memory killer stopped it at 11.3 GB. At 30 % utilization and a placement
-  density of 0.45 it had 10,848 after the first pass, at a peak of 12.6 GB. Most
-  violations were end-of-line keep-out and spacing on M2. The block was then 38,932
-  cells, 15,000 of them in the two FIFOs, whose cells made up 80 % of the placement
-  bins with the most pins. The distance-based FIFOs bring the block to 29,189 cells and
-  the worst bin from 548 to 337 pins at 40 % utilization with cell padding, but the
-  layout on that RTL was stopped in detailed routing, so whether the router now closes
-  is not known. It also had -14.1 ps of setup at WC after global routing on the
-  combinational path from `cfg_i` to `job_release_prof_o`. The release of a tag now
-  tests the registered job state, which removes that path, and no layout of that RTL
-  has reached global routing.
+- `vy_rrc` misses setup at WC by 319.9 ps after two attempts under the unit budgets.
+  Its router now closes (0 violations at 40 % utilization with cell padding, where
+  the block with its older FIFOs never did). The paths that miss belong to the abort
+  chain, which runs from `vy_regs` through `vy_rrc`, `vy_sched` and `vy_rrc` again to
+  `vy_regs` or `vy_ingest_strobe` in one cycle, so its five segments get 20 % of the
+  period each. The second segment through `vy_rrc`, from a release or an end decision
+  of `vy_sched` to the ended-job event and the abandon port, takes about 780 ps of
+  logic against the 470 ps it is left. Taking the release and the end decision off
+  `timeout_o` (proved equivalent) only moved the worst path to `event_o[6]`, because
+  the Interface document lets a release end a job in the cycle it comes. The chain can
+  meet the period only with a split that gives that segment about a third of it and
+  takes the time from `vy_sched`, `vy_regs` and `vy_ingest_strobe`, which then need
+  new layouts, or with a register on the chain, which moves cycles the Interface
+  document fixes.
 - The check-node lane (46,565 cells) is laid out by its parts, `vy_ecn` and
   `vy_cnp_lane_pipe`, because four runs of the whole lane never finished. Each part's
   layout covers every instance of it, but no layout joins the three ECNs and the pipe
