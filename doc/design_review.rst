@@ -205,6 +205,13 @@ S4   The own logic of vy_cnp and vy_vnp, whose     medium    It is vy_cnp_seq an
                                                              decision's valid and emit bits moved from
                                                              the vy_synd shell into vy_synd_dec, so no
                                                              cell is outside a layout unit.
+S5   The chains of the port budgets were traced    high      make budget-check traces every path between   make budget-check; make pnr
+     by hand, and end_valid_i of vy_synd_dec,                two ports of a unit from the RTL, joins them  PNR_UNITS=vy_synd_dec
+     added when the AND of the end decision moved            along the top's nets and fails on a net
+     into it, kept the default 50 % against the              whose budgets do not add up. end_valid_i now
+     40 % of dec_end_valid_o, a path of 1.1                  arrives at 60 % with the rest of the end
+     periods that both layouts passed.                       decision, and vy_synd_dec was laid out
+                                                             again.
 ===  ============================================  ========  ============================================  ==============================
 
 Tracker review
