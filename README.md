@@ -102,7 +102,10 @@ are ports of the block, meet the board with 30 % of the period each way. Every o
 unit port has a budget in `syn/constraint.sdc`, timed against a virtual clock that
 arrives with the design's clock tree, and the two sides of each net between units add
 up to the period: 50 % each, or a share of the period for each unit along a chain of
-combinational paths through several units. It also prints each
+combinational paths through several units (checked by `make budget-check`, below).
+The units of `vy_mem` feed thousands of macro or flop pins straight from their ports,
+so their hold repairs may insert more buffers than the flow's stock limit
+(`syn/hold_buffers.tcl`). It also prints each
 layout's cells, die area, the hold buffers the flow inserted, the clock tree latency
 from the CTS report, flow run time and the peak memory of its largest step, the
 worst path of any check that misses and the router's violations by type and layer.
