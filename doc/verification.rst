@@ -1314,7 +1314,8 @@ proof                 tasks                                           wall time
 
 The ``synd_out`` time above is from before its harness followed the run of
 status-only beats. With those properties the proof passed alone in 37 s (see the
-table of faults above), and it has not yet been part of a ``make formal`` run.
+table of faults above) and in 17.7 s in the ``make formal`` of the last CI run, where
+``rrc/vy_rrc`` took 155 s.
 
 The proofs of ``vy_rrc`` and ``vy_regs`` have their own tables, because they list more properties.
 
