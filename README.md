@@ -195,7 +195,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | `vy_cnp_lane_pipe` (the lane's own logic: entry multiply, delay lines, buffer controls and macros, exit divide) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.9 ps at best: 4,827 cells and 4 macros on 5,095 um2, 0 unrouted nets, 0 router DRC violations, 157 hold buffers, setup +180.7 ps (WC) and +222.9 ps (BC), hold +40.3 ps (WC) and -3.9 ps (BC), recovery of `rst_ni` +1,009.9 and +1,033.5 ps, removal +135.6 and +194.4 ps, clock tree 147.1 to 193.4 ps at WC, 11 minutes, 3.1 GiB. The miss is at the output `fwd_ecn_b_o`, launched straight from a flop on a BC tree of 84 ps, so it changes 151.1 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by 21.2 ps | `make pnr PNR_UNITS=vy_cnp_lane_pipe` |
 | `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 4,673 cells and 11 macros on an 11,893 um2 die at 37 % utilization, 0 unrouted nets, 0 router DRC violations, 1,084 hold buffers, setup +157.3 ps (WC) and +240.2 ps (BC), hold +48.9 ps (WC) and +47.5 ps (BC), clock tree 200.7 to 207.7 ps at WC, 17 minutes, 4.3 GiB. It has no flop with an asynchronous clear, so no recovery or removal check. The macro data pins fed straight from the inputs need chains of hold buffers, so its repairs may insert more than the stock fifth of the instances (`syn/hold_buffers.tcl`). The first attempt stopped at clock tree synthesis, where the repair reached that limit with 720 buffers and -99.8 ps left | `make pnr PNR_UNITS=vy_mem_bank` |
 | `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 22,016 cells and 14 macros on a 16,758 um2 die at 42 % utilization, 0 unrouted nets, 0 router DRC violations, 714 hold buffers, setup +98.2 ps (WC) and +261.9 ps (BC), hold +63.3 ps (WC) and +20.3 ps (BC), recovery of `rst_ni` +1,050.1 and +1,056.1 ps, removal +108.4 and +158.3 ps, clock tree 286.4 to 353.1 ps at WC, 31 minutes, 8.7 GiB | `make pnr PNR_UNITS=vy_sched` |
-| `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | not run to the end. A run was stopped in detailed routing at 13.0 GB, beside a layout and `.ci/run`, to keep the memory of the machine for the CI run, so it is not an attempt. Its repair after clock tree synthesis inserted 12,190 hold buffers (17.6 % more cell area) at the flops fed from its ports and met hold with the 20 ps margin. It has never been laid out to the end | `make pnr PNR_UNITS=vy_mem_pipe` |
+| `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | not run to the end. Two runs were stopped in detailed routing, the first at 13.0 GB to keep the memory of the machine for a `.ci/run` beside it, the second at the end of the working time, so neither is an attempt. Its repair after clock tree synthesis inserted 12,190 hold buffers (17.6 % more cell area) at the flops fed from its ports and met hold with the 20 ps margin. It has never been laid out to the end | `make pnr PNR_UNITS=vy_mem_pipe` |
 | `vy_rotate_write` (`vy_rotate` at `Width` 112, `Reverse` 1, the write rotator) on a 120 um square die | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out to the end | `make pnr PNR_UNITS=vy_rotate_write` |
 | `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out to the end | `make pnr PNR_UNITS=vy_rotate` |
 | `vy_synd_out` placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 1,794 cells on 1,024 um2, 0 unrouted nets, 0 router DRC violations, 44 hold buffers, setup +212.9 ps (WC) and +328.4 ps (BC), hold +58.5 ps (WC) and +8.4 ps (BC), recovery of `rst_ni` +1,081.9 and +1,059.2 ps, removal +168.8 and +214.7 ps, clock tree 118.7 to 129.9 ps at WC, 4 minutes, 1.7 GiB. The first attempt, with the stock hold repair, missed hold at BC by 8.0 ps at `pkt_done_o` | `make pnr PNR_UNITS=vy_synd_out` |
