@@ -196,7 +196,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 4,673 cells and 11 macros on an 11,893 um2 die at 37 % utilization, 0 unrouted nets, 0 router DRC violations, 1,084 hold buffers, setup +157.3 ps (WC) and +240.2 ps (BC), hold +48.9 ps (WC) and +47.5 ps (BC), clock tree 200.7 to 207.7 ps at WC, 17 minutes, 4.3 GiB. It has no flop with an asynchronous clear, so no recovery or removal check. The macro data pins fed straight from the inputs need chains of hold buffers, so its repairs may insert more than the stock fifth of the instances (`syn/hold_buffers.tcl`). The first attempt stopped at clock tree synthesis, where the repair reached that limit with 720 buffers and -99.8 ps left | `make pnr PNR_UNITS=vy_mem_bank` |
 | `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 22,016 cells and 14 macros on a 16,758 um2 die at 42 % utilization, 0 unrouted nets, 0 router DRC violations, 714 hold buffers, setup +98.2 ps (WC) and +261.9 ps (BC), hold +63.3 ps (WC) and +20.3 ps (BC), recovery of `rst_ni` +1,050.1 and +1,056.1 ps, removal +108.4 and +158.3 ps, clock tree 286.4 to 353.1 ps at WC, 31 minutes, 8.7 GiB | `make pnr PNR_UNITS=vy_sched` |
 | `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | not run to the end. Two runs were stopped in detailed routing, the first at 13.0 GB to keep the memory of the machine for a `.ci/run` beside it, the second at the end of the working time, so neither is an attempt. Its repair after clock tree synthesis inserted 12,190 hold buffers (17.6 % more cell area) at the flops fed from its ports and met hold with the 20 ps margin. It has never been laid out to the end | `make pnr PNR_UNITS=vy_mem_pipe` |
-| `vy_rotate_write` (`vy_rotate` at `Width` 112, `Reverse` 1, the write rotator) on a 120 um square die | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out to the end | `make pnr PNR_UNITS=vy_rotate_write` |
+| `vy_rotate_write` (`vy_rotate` at `Width` 112, `Reverse` 1, the write rotator) on a 120 um square die | routed, no DRC, no negative slack at WC and BC | missed setup at WC by 15.1 ps in its first layout, from `en_i` to the coarse-shift flops: 27,396 cells on 14,400 um2 at 30 % utilization, 0 unrouted nets, 0 router DRC violations, 4,383 hold buffers, setup -15.1 ps (WC) and +101.1 ps (BC), hold +70.6 ps (WC) and +28.3 ps (BC), recovery of `rst_ni` +1,159.3 and +1,109.2 ps, removal +111.8 and +167.2 ps, clock tree 275.7 to 327.5 ps at WC, 49 minutes, 10.6 GiB. `en_i` is the last of six units behind the abort request, at 83 % | `make pnr PNR_UNITS=vy_rotate_write` |
 | `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out to the end | `make pnr PNR_UNITS=vy_rotate` |
 | `vy_synd_out` placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 1,794 cells on 1,024 um2, 0 unrouted nets, 0 router DRC violations, 44 hold buffers, setup +212.9 ps (WC) and +328.4 ps (BC), hold +58.5 ps (WC) and +8.4 ps (BC), recovery of `rst_ni` +1,081.9 and +1,059.2 ps, removal +168.8 and +214.7 ps, clock tree 118.7 to 129.9 ps at WC, 4 minutes, 1.7 GiB. The first attempt, with the stock hold repair, missed hold at BC by 8.0 ps at `pkt_done_o` | `make pnr PNR_UNITS=vy_synd_out` |
 | `vy_synd_dec` placed and routed alone at 35 % utilization | routed, no DRC, no negative slack at WC and BC | pass: 9,148 cells and 8 macros on 9,355 um2, 0 unrouted nets, 0 router DRC violations, 508 hold buffers, setup +85.4 ps (WC) and +206.9 ps (BC), hold +42.1 ps (WC) and +11.9 ps (BC), recovery of `rst_ni` +1,020.7 and +1,044.8 ps, removal +107.5 and +166.7 ps, clock tree 165.1 to 256.9 ps at WC, 18 minutes, 5.0 GiB, with `end_valid_i` at the 60 % of the rest of the end decision | `make pnr PNR_UNITS=vy_synd_dec` |
@@ -204,7 +204,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | `vy_synd_prod` placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC by 2.1 ps in its first attempt, between two flops of its hold register: 21,453 cells on a 5,285 um2 die at 53 % utilization, 0 unrouted nets, 0 router DRC violations, 1,042 hold buffers, setup +291.5 ps (WC) and +463.3 ps (BC), hold +60.3 ps (WC) and -2.1 ps (BC), recovery of `rst_ni` +1,175.4 and +1,108.6 ps, removal +96.1 and +167.7 ps, clock tree 185.4 to 212.8 ps at WC, 46 minutes, 6.1 GiB. Its first layout | `make pnr PNR_UNITS=vy_synd_prod` |
 | `vy_vnp_seq` (the delay lines of `vy_vnp` and its lane controls) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 3,481 cells on a 1,006 um2 die, 0 unrouted nets, 0 router DRC violations, 192 hold buffers, setup +135.2 ps (WC) and +189.3 ps (BC), hold +40.6 ps (WC) and +10.8 ps (BC), recovery of `rst_ni` +1,113.6 and +1,072.3 ps, removal +144.1 and +207.7 ps, clock tree 130.5 to 146.9 ps at WC, 5 minutes, 2.0 GiB. The first attempt, with the stock hold repair, missed hold at BC by 11.5 ps at a flop output | `make pnr PNR_UNITS=vy_vnp_seq` |
 | `vy_cnp_seq` (the sequencer of `vy_cnp` and its lane controls) placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 2,656 cells on 1,024 um2, 0 unrouted nets, 0 router DRC violations, 71 hold buffers, setup +37.9 ps (WC) and +308.6 ps (BC), hold +57.1 ps (WC) and +5.5 ps (BC), recovery of `rst_ni` +925.9 and +983.1 ps, removal +168.8 and +212.1 ps, clock tree 118.4 to 130.8 ps at WC, 5 minutes, 1.9 GiB. The first attempt missed setup at WC by 73.5 ps from `v2c_valid_i` to the exit coefficient, with the net split 67/33, and hold at BC by 16.0 ps. The split is now 60/40 | `make pnr PNR_UNITS=vy_cnp_seq` |
-| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed. Under the unit budgets of `syn/constraint.sdc`, `vy_synd_out`, `vy_cnp_seq`, `vy_vnp_seq`, `vy_ecn`, `vy_vnp_lane`, `vy_sel6of16`, `vy_synd_dec`, `vy_sched`, `vy_mem_bank` and `vy_regs` route clean with no negative slack at WC and BC. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC by 3.9 and 3.1 ps and `vy_rrc` misses setup at WC by 319.9 ps, after two attempts each. `vy_synd_prod` missed hold at BC by 2.1 ps in its one attempt. Not laid out to the end under these budgets: `vy_mem_pipe`, both rotators, `vy_synd_acc` and `vy_ingest_llr` | `make pnr` |
+| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed. Under the unit budgets of `syn/constraint.sdc`, `vy_synd_out`, `vy_cnp_seq`, `vy_vnp_seq`, `vy_ecn`, `vy_vnp_lane`, `vy_sel6of16`, `vy_synd_dec`, `vy_sched`, `vy_mem_bank` and `vy_regs` route clean with no negative slack at WC and BC. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC by 3.9 and 3.1 ps and `vy_rrc` misses setup at WC by 319.9 ps, after two attempts each. `vy_synd_prod` missed hold at BC by 2.1 ps and `vy_rotate_write` setup at WC by 15.1 ps in their one attempt. Not laid out to the end under these budgets: `vy_mem_pipe`, `vy_rotate`, `vy_synd_acc` and `vy_ingest_llr` | `make pnr` |
 
 The design is larger than planned. The whole design was synthesized on its final
 RTL, and on that netlist the smoke case, a step-2 read on the default profile and soft
@@ -319,10 +319,11 @@ the fitted valley that replaced it (see the known issues).
   at outputs launched straight from a flop on a tree shorter than the port clock's
   155 ps, and `vy_rrc` misses setup at WC by 319.9 ps after two attempts (below).
   `vy_synd_prod` missed hold at BC by 2.1 ps in its first layout, and its second, with
-  a hold margin of 40 ps, was not run. `vy_mem_pipe`, both rotators, `vy_synd_acc` and
-  `vy_ingest_llr` were not laid out to the end under these budgets, for want of layout
-  time and memory, and `vy_mem_pipe` and both rotators have never been laid out to the
-  end.
+  a hold margin of 40 ps, was not run. `vy_rotate_write` missed setup at WC by 15.1 ps
+  from `en_i`, the end of the abort chain, in its first layout. `vy_mem_pipe`,
+  `vy_rotate`, `vy_synd_acc` and `vy_ingest_llr` were not laid out to the end under
+  these budgets, for want of layout time and memory, and `vy_mem_pipe` and `vy_rotate`
+  have never been laid out to the end.
 - The port budgets of the layout units in `syn/constraint.sdc` rest on things that
   only a layout of the whole decoder would check, and none has been run. They leave
   nothing for the wires between units at the top. The ports of a unit that are ports
