@@ -102,7 +102,10 @@ C2V lists by seven cycles to the write, forms the posterior write words from the
 update edge and registers the lane-local C2V words read from the banks until the
 rotated posterior and channel words are ready. It also drives the enables of both
 rotators and the shift of the read rotator. The write rotator takes its shift and
-data straight from the ``upd_*`` ports.
+data straight from the ``upd_*`` ports. The coarse stage of a rotator loads in every
+cycle and only its output register takes the enable, a cycle later, so the enable,
+which comes late behind the squash, drives one flop and not the select of every
+coarse bit.
 
 ``vy_vnp`` contains its sixteen ``vy_vnp_lane`` instances and ``vy_vnp_seq``, and no
 logic of its own. The lanes do all of the arithmetic and hold the V2C vectors.

@@ -49,11 +49,11 @@ module vy_rotate
     end
   end
 
+  // The stage loads every cycle. Only a word whose enable is set reaches data_o, so
+  // en_i drives one flop and not the select of every coarse bit.
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      coarse_q <= coarse_d;
-      fine_q   <= shift_i[FineW-1:0];
-    end
+    coarse_q <= coarse_d;
+    fine_q   <= shift_i[FineW-1:0];
   end
 
   // Fine stage
