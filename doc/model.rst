@@ -361,19 +361,19 @@ commit clears it and starts a commit of the copy. A refused write changes nothin
 Reset clears every valid bit, ends a commit and makes the tables unknown again, because
 nothing relies on the RAM after a reset.
 
-The Interface document bounds a commit only by 20,000 cycles, so the model takes its end
-from the trace. A ``PROF_STATUS`` read accepted in A that shows the slot busy puts the
-end after A, and the first one that shows it done puts the end at A or before. The
-commit checks the copy with ``profiles.validate`` and, on success, the slot is valid
-with that profile from the cycle after the done read. A job created up to the last busy
-read finds the slot invalid and ends BAD_PROFILE at its creation, a job created after
-the done read decodes with the committed profile (its timing and its ``K``), and a job
-created between the two may do either, so its packet picks the side and the checker
-prints a note. For example, the commit of slot 2 is accepted in cycle 5,000, a status
-read accepted in 5,020 shows it busy and the next, in 5,300, shows it valid. A step-0
-page on slot 2 taken in 5,020 ends BAD_PROFILE, one taken in 5,301 decodes, and one
-taken in 5,100 may do either. A write to slot 2 executed in 5,010 is refused, and one
-executed in 5,100 may be answered either way.
+The Interface document bounds a commit only by 20,000 cycles, and it ties the end to no
+port event, so the model takes the end from the trace. A ``PROF_STATUS`` read accepted
+in A that shows the slot busy puts the end after A, and the first one that shows it done
+puts the end at A or before. The commit checks the copy with ``profiles.validate`` and,
+on success, the slot is valid with that profile from the cycle after the done read. A
+job created up to the last busy read finds the slot invalid and ends BAD_PROFILE at its
+creation, a job created after the done read decodes with the committed profile (its
+timing and its ``K``), and a job created between the two may do either, so its packet
+picks the side and the checker prints a note. For example, the commit of slot 2 is
+accepted in cycle 5,000, a status read accepted in 5,020 shows it busy and the next, in
+5,300, shows it valid. A step-0 page on slot 2 taken in 5,020 ends BAD_PROFILE, one
+taken in 5,301 decodes, and one taken in 5,100 may do either. A write to slot 2 executed
+in 5,010 is refused, and one executed in 5,100 may be answered either way.
 
 A failed commit leaves the slot invalid. From the end of a commit the error field of
 ``PROF_STATUS`` must show the code of ``validate``, which is 0 for a good table, and it
@@ -405,13 +405,28 @@ effect on the slot are decided. Every other access executes in the cycle after i
 acceptance. BVALID must rise one cycle after a write executes, and RVALID one cycle
 after a read executes, or two for ``PROF_ENTRY`` (``BV`` and ``RV`` in the trace). A
 ``PROF_ENTRY`` read may wait only while a commit may still run, and for at most 144
-cycles. A read of ``PROF_ROWS``, ``PROF_DEG`` or ``PROF_ENTRY`` must return the last
-word written there before its acceptance and answered OKAY, where the setup or the
-trace shows it. For example, an entry read accepted in 1,020 while slot 2 commits
-raises RVALID in 1,073, so it executes in 1,071. A write of another entry accepted in
-1,021 executes there too, must raise BVALID in 1,072, and the read returns the entry
-as it was before that write. Addresses that hold no register must answer DECERR and
-read 0.
+cycles. The Interface document does not say in which cycles of its run a commit walks
+the table, so the model cannot place the wait more exactly. A read of ``PROF_ROWS``,
+``PROF_DEG`` or ``PROF_ENTRY`` must return the last word written there before its
+acceptance and answered OKAY, where the setup or the trace shows it. For example, an
+entry read accepted in 1,020 while slot 2 commits raises RVALID in 1,073, so it executes
+in 1,071. A write of another entry accepted in 1,021 executes there too, must raise
+BVALID in 1,072, and the read returns the entry as it was before that write. Addresses
+that hold no register must answer DECERR and read 0.
+
+Every other register read is judged too. A read of a read-write register (``CTRL``,
+``IRQ_ENABLE``, ``GAMMA``, ``ITER_MAX``, both timer limits, the offsets and the LLR
+tables) must return the word of the last write accepted in an earlier cycle, with 0 in
+every bit outside the register's fields. A write accepted in the read's own cycle or
+later is not seen, whatever the order of the B and R responses. Before the first write
+of the trace the register holds the word that the case's setup left, which the
+generator works out from its setup writes and passes as ``registers`` in
+``model.json``, and after a reset it holds its reset value from ``vy_regs.h``. The
+Interface document gives ``READ_TIMEOUT`` and ``WAIT_LIMIT`` no field, so all 32 bits
+are read back. ``ID`` must read ``0x5659_0100``, and ``ABORT`` and ``PROF_COMMIT``
+must read 0. For example, with ``GAMMA`` at ``0x0605`` after setup, a write of
+``0x0304`` accepted in cycle 100 is seen by a read accepted in 101 and not by one
+accepted in 100, even when that read's R comes 30 cycles after the write's B.
 
 A case plans its profile writes in ``profile_plan``, a list of ``[cycle, action]``.
 ``LOAD slot name`` writes the table of a shipped profile, ``ROWS slot name`` and
@@ -643,6 +658,13 @@ good commit that follows it, a table read in the cycle of a write and one cycle 
 an entry read that waits behind a commit and holds a write, the bound of that wait,
 the response cycles of plain registers, a held write that meets a job creation, and
 DECERR on unmapped addresses.
+
+The tests of ``test_register_values.py`` put a ``GAMMA`` read one cycle before a write,
+in its cycle and one and two cycles after it, with the B and R responses in either
+order, and check the setup's words before any write, the reset values after a reset,
+the bits outside the fields of every read-write register, ``ID``, ``ABORT`` and
+``PROF_COMMIT``, and a read that the case gives no setup word for. Each also checks
+that the other value fails.
 
 The tests of ``test_profile_slots.py`` put a profile write one cycle before a job's
 creation, in it, inside the job's life, at its status handshake and one cycle after,

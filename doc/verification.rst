@@ -584,6 +584,10 @@ checks:
   ``IRQ_STATUS`` exactly, at the end and after the reset, ``PROF_TIMING`` after every
   commit, and the valid bit, the busy bit and the live jobs of every ``PROF_STATUS``
   read;
+- every read of a read-write register, which must return the word of the last write
+  accepted in an earlier cycle (or the setup's word, or the reset value after a
+  reset) with 0 outside the register's fields, and every read of ``ID``, ``ABORT``
+  and ``PROF_COMMIT``;
 - the decode settings and region tables that every decode finds in the registers
   when it takes them, which must be those the case decoded with;
 - every register access gets OKAY, except a write to a profile register, which must get
@@ -977,22 +981,25 @@ follows them as the Interface document gives them:
 All 56 script cases are checked this way, ``flow_kestrel`` and every ``jobs_*`` and
 ``race_*`` case. ``race_axil`` and ``race_commit_read`` have no job and no page, so
 there the checker judges the register accesses alone: the response cycles, the held
-entry writes, the table values read back and the commit bits of ``IRQ_STATUS``.
+entry writes, the register and table values read back and the commit bits of
+``IRQ_STATUS``.
 
 The cases with the most beats and requests are ``race_counter_wait`` (26 status-only
-beats and 13 requests), ``race_live_release`` (16 and 16), ``race_counter`` (10 and 6),
-``race_cfg_ofs`` (6 and 9) and ``race_irq_packet`` (8 and 8).
-``jobs_disable``, ``jobs_reset``, ``race_abort_finish``, ``race_cfg_ctrl``,
-``race_cfg_gamma`` and ``race_cfg_itermax`` have neither, and there the checker times
-the decode packets and the register accesses only. The checker fails the trace of
-``race_output`` when one of its status-only beats or one of its requests is moved by a
-cycle in the trace, and that of ``race_counter`` when the TIMEOUT beat of its job
-without TLAST is. It fails ``race_axil`` when the W1C clear of ``COMMIT_DONE`` is
-accepted one cycle later, in the cycle of the read, because the read then sees the
-bit. It fails ``race_commit_read`` when the RVALID of a read that waited for the
-commit moves by a cycle, because the write it held then raises BVALID in the cycle of
-the read's execution, and ``jobs_profile`` when one error code of ``PROF_STATUS`` is
-changed.
+beats and 13 requests), ``race_live_release`` (16 and 16), ``race_counter`` (10 and
+6), ``race_cfg_ofs`` (6 and 9) and ``race_irq_packet`` (8 and 8). ``jobs_disable``,
+``jobs_reset``, ``race_abort_finish``, ``race_cfg_ctrl``, ``race_cfg_gamma`` and
+``race_cfg_itermax`` have neither, and there the checker times the decode packets and
+the register accesses only. The checker fails the trace of ``race_output`` when one of
+its status-only beats or one of its requests is moved by a cycle in the trace, and
+that of ``race_counter`` when the TIMEOUT beat of its job without TLAST is. It fails
+``race_axil`` when the W1C clear of ``COMMIT_DONE`` is accepted one cycle later, in
+the cycle of the read, because the read then sees the bit, and when the
+``READ_TIMEOUT`` read that meets a write in one cycle is accepted a cycle later, or
+the read that follows a write by a cycle is accepted in the write's cycle, because the
+read then returns the other word. It fails ``race_commit_read`` when the RVALID of a read that waited
+for the commit moves by a cycle, because the write it held then raises BVALID in the
+cycle of the read's execution, and ``jobs_profile`` when one error code of
+``PROF_STATUS`` is changed.
 
 The trace costs no simulation time that we could measure. ``race_counter_wait``, with
 the longest trace, took 7.0 to 9.3 s of CPU with it and 6.3 to 9.5 s without it, in

@@ -208,7 +208,7 @@ def main():
                f"replays={model.replays} timed: status_only={model.checked_beats} "
                f"decisions={model.checked_decisions} bounded={model.checked_bounds} "
                f"presented={model.checked_requests} dropped={model.checked_drops} "
-               f"accesses={model.checked_accesses} "
+               f"accesses={model.checked_accesses} registers={model.register_reads} "
                f"errors={len(model.errors)}")
     summary += f" limited_runs={len(model.limited_runs)}"
     if config.get("aims") or any(model.profile_counts.values()):

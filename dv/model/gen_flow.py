@@ -14,7 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from vy_model import channel, ems, schedule  # noqa: E402
 from vy_model.encoder import Encoder, symbol_bits  # noqa: E402
 from vy_model.profiles import load as load_profile  # noqa: E402
-from vy_model.regmap import REG  # noqa: E402
+from vy_model.regmap import REG, written_words  # noqa: E402
 
 NUM_TAGS = 32
 STEPS = (0, 1, 2)
@@ -317,6 +317,7 @@ class FlowCase:
         return dict(
             name=self.name, epoch=self.epoch, iter_max=self.iter_max,
             read_timeout=self.read_timeout, wait_limit=self.wait_limit,
+            registers=written_words(self.firmware(self.epoch)),
             reset_epoch=(self.spec.get("reset") or {}).get("epoch"),
             expect_live=self.spec.get("expect_live", 0),
             status_only_tags=self.spec.get("status_only_tags", []),

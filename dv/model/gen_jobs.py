@@ -16,7 +16,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from vy_model import channel, ems, schedule  # noqa: E402
 from vy_model.encoder import Encoder, symbol_bits  # noqa: E402
 from vy_model.profiles import load as load_profile, validate  # noqa: E402
-from vy_model.regmap import REG  # noqa: E402
+from vy_model.regmap import REG, written_words  # noqa: E402
 
 # Register map, from the C header so that the scripts follow any change to it
 REG_CNT = {name: REG[f"REG_CNT_{name.upper()}"]
@@ -371,6 +371,7 @@ class Script:
         self.configured = dict(
             epoch=self.epoch, iter_max=list(self.iter_max),
             read_timeout=REG.get("READ_TIMEOUT_RESET", 0), wait_limit=REG.get("WAIT_LIMIT_RESET", 0),
+            registers=written_words(self.setup),
             slots={str(slot): self.profile.name for slot in sorted(self.profiles_timed)},
             offsets={str(s): [int(v) for v in o] for s, o in self.offsets.items()},
             gamma=list(self.gamma),

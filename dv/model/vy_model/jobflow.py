@@ -23,6 +23,7 @@ from .profile_slots import (ENTRY_READ_LATENCY, WALK_CYCLES, ProfileSlots, place
                             profile_register)
 from .profiles import Z
 from .profiles import load as load_profile
+from .regmap import FIELDS, reset_word
 
 SUCCESS, FAIL, ABORTED, TIMEOUT, READ_ERROR, INPUT_ERROR, BAD_PROFILE = range(7)
 OUTCOME_NAMES = ["SUCCESS", "FAIL", "ABORTED", "TIMEOUT", "READ_ERROR", "INPUT_ERROR",
@@ -217,6 +218,7 @@ class FlowModel:
         self.checked_requests = 0
         self.checked_drops = 0
         self.checked_accesses = 0
+        self.register_reads = 0
 
     def error(self, text):
         self.errors.append(text)
@@ -1244,6 +1246,41 @@ class FlowModel:
             for slot in range(4):
                 if read["addr"] == reg["REG_PROF_TIMING"](slot):
                     self.check_timing_read(slot, read)
+        self.check_register_values()
+
+    def register_word(self, name, accepted):
+        """The word of a read-write register for a read accepted in that cycle: that of
+        the last write accepted in an earlier cycle of the same era and answered OKAY,
+        else the setup's word, or the reset value after a reset."""
+        era = self.era_of(accepted)
+        word = reset_word(name) if era else self.cfg.get("registers", {}).get(name)
+        latest = -NEVER
+        for w in self.writes:
+            when = max(w["aw"], w["w"])
+            if (w["addr"] & ~3 == self.reg[f"REG_{name}"] and w["resp"] == OKAY and latest < when < accepted
+                    and self.era_of(when) == era):
+                word, latest = w["data"] & FIELDS[name], when
+        return word
+
+    def check_register_values(self):
+        """Every read of a read-write register, of ID and of the write-only registers."""
+        reg = self.reg
+        names = {reg[f"REG_{name}"]: name for name in FIELDS}
+        fixed = {reg["REG_ID"]: reg["ID_VALUE"], reg["REG_ABORT"]: 0}
+        fixed.update({reg["REG_PROF_COMMIT"](slot): 0 for slot in range(4)})
+        for read in self.reads:
+            addr = read["addr"] & ~3
+            if (addr not in names and addr not in fixed) or read["resp"] != OKAY:
+                continue
+            want = fixed[addr] if addr in fixed else self.register_word(names[addr], read["ar"])
+            shown = names.get(addr) or ("ID" if addr == reg["REG_ID"] else f"write-only 0x{addr:04x}")
+            if want is None:
+                self.error(f"{shown} read at cycle {read['r']}, but the case gives no setup word for it")
+                continue
+            self.register_reads += 1
+            if read["data"] != want:
+                self.error(f"{shown} reads 0x{read['data']:08x} at cycle {read['r']} (accepted at "
+                           f"{read['ar']}), expected 0x{want:08x}")
 
     def check_status(self, read, since):
         """Live jobs count up in the creation cycle and down with the handshake of the
@@ -1697,10 +1734,6 @@ class FlowModel:
             if first_beat is not None and first_beat < opened:
                 self.error(f"input beat accepted at cycle {first_beat} after reset, before CTRL.enable "
                            f"was written (cycle {opened})")
-            first_read = next((r for r in self.reads if r["ar"] == end), None)
-            if first_read and first_read["addr"] == self.reg["REG_CTRL"] and first_read["data"] != 0:
-                self.error(f"CTRL read in the first cycle after reset returns 0x{first_read['data']:08x}, "
-                           f"expected the reset value, not the write of the same cycle")
             for port, cycle in firsts.items():
                 if cycle != end:
                     self.error(f"{port} transfer offered in the first cycle after reset (cycle {end}) "

@@ -159,7 +159,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | jobs live at once | 32 | 32 (`flow_grosbeak`) | `make test` |
 | profiles loaded at run time | up to 4 | 4, in the job-flow cases | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2, 2,000 codewords per point | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
-| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 623 of 623: 456 model tests (315 of the decoder's model, 141 of the tracker's), 18 check-node tests, 115 top-level cases and 34 tracker cases, with no known failure | `make test` |
+| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 647 of 647: 480 model tests (339 of the decoder's model, 141 of the tracker's), 18 check-node tests, 115 top-level cases and 34 tracker cases, with no known failure | `make test` |
 | reset in mid-traffic, and an access on every port in the first cycle after it | pass | pass (`jobs_reset`, `flow_linnet`) | `make test` |
 | Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 24 `lint_off` lines in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
 | unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
@@ -494,18 +494,24 @@ the fitted valley that replaced it (see the known issues).
 - The end of a commit is known only between two `PROF_STATUS` reads, so the job-flow
   model judges `COMMIT_DONE` and `COMMIT_ERR` only at reads that see that window whole,
   and a W1C clear that executes inside it leaves the bit unjudged. The Interface
-  document gives the error field of `PROF_STATUS` only after a failed commit. The model
-  expects 0 after a good commit, as `VY_COMMIT_OK` of the register header says, keeps a
-  code until the next commit ends and does not judge the field while a commit may run.
-  A `PROF_ENTRY` read that waits for the commit engine is placed by its RVALID, and the
-  model checks only that it waits while a commit may still run and for at most one walk
-  of 144 cycles, because the Interface document does not say in which cycles the
-  commit holds the table's read port. Only `race_commit_read` makes such a read wait
-  and hold a write.
-- The job-flow model judges the values read from the counters, `STATUS`,
-  `IRQ_STATUS`, `PROF_STATUS`, `PROF_TIMING` and the profile tables, but not those of
-  the other read-write registers. Their read-back races are checked only by the
-  scripts at their aimed reads (`race_axil` for `READ_TIMEOUT`).
+  document ties the end of a commit to no port event. It says only that the end reaches
+  `IRQ_STATUS`, `PROF_STATUS` and `PROF_TIMING` in the same cycle, so an `IRQ_STATUS`
+  read inside the window that shows the bit could narrow the window, but the model
+  takes it from the `PROF_STATUS` reads alone. The Interface document gives the error
+  field of `PROF_STATUS` only after a failed commit. The model expects 0 after a good
+  commit, as `VY_COMMIT_OK` of the register header says, keeps a code until the next
+  commit ends and does not judge the field while a commit may run. A `PROF_ENTRY` read
+  that waits for the commit engine is placed by its RVALID, and the model checks only
+  that it waits while a commit may still run and for at most one walk of 144 cycles,
+  because the Interface document does not say in which cycles the commit holds the
+  table's read port. Only `race_commit_read` makes such a read wait and hold a write.
+- The job-flow model judges the value of every register read. A read-write register
+  must return the last word written in an earlier cycle, the setup's word or its reset
+  value. The flow cases read these registers only after a reset (`CTRL` in the first
+  cycle after it), and only `race_axil` makes a read meet a write in one cycle, for
+  `READ_TIMEOUT`. `READ_TIMEOUT` and `WAIT_LIMIT` are read back in all 32 bits,
+  because the Interface document gives them no narrower field, but no case writes
+  either above 16 bits.
 - The exact cycles of status-only beats and read requests are checked on every beat
   and request of the `flow_*` cases and of all 55 `jobs_*` and `race_*` cases, which
   leave a port trace for the job-flow checker. `race_axil` and `race_commit_read` have
