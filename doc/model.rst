@@ -23,8 +23,8 @@ file                             contents
 ``make_case_profiles.py``        regenerates the profiles written out in case files
 ``gen_vectors.py``               writes the test vectors of one case file
 ``check_latency.py``             checks first-beat cycles of a simulation against the timeline
-``gen_jobs.py``                  writes the directed script of a ``jobs_*``, ``race_*`` or
-                                 ``flow_kestrel`` case
+``gen_jobs.py``                  writes the directed script of a ``jobs_*`` or ``race_*``
+                                 case, ``flow_kestrel`` or ``flow_dipper``
 ``gen_flow.py``                  writes the plan, pages and decodes of a job-flow case
 ``vy_model/jobflow.py``          job-flow model, judges the port trace of a job-flow case
 ``check_flow.py``                runs the job-flow model on a trace

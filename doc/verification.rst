@@ -182,9 +182,9 @@ Test plan
 
 The cases live in ``dv/tests/cases`` as JSON files with readable seed names. Cases
 built by ``dv/model/gen_vectors.py`` stream codewords through the block, and the
-``jobs_*`` and ``race_*`` cases and ``flow_kestrel`` are built by
-``dv/model/gen_jobs.py`` as scripts of register accesses, pages, responses and resets with exact expected outcomes. Every case runs on
-the same testbench binary.
+``jobs_*`` and ``race_*`` cases, ``flow_kestrel`` and ``flow_dipper`` are built by
+``dv/model/gen_jobs.py`` as scripts of register accesses, pages, responses and resets
+with exact expected outcomes. Every case runs on the same testbench binary.
 
 ==========================  ============================================================
 case                        purpose
@@ -473,6 +473,11 @@ case                        purpose
                             slot 2, while slot 1 commits, and OKAY with no commit, and
                             ``PROF_STATUS`` and ``PROF_TIMING`` writes get OKAY while
                             the slot is referenced or commits and change nothing
+``flow_dipper``             table writes aimed at the status handshake H of status-only
+                            beats: ``PROF_DEG`` of slot 1 at H of an aborted job on slot
+                            1 gets SLVERR and at H + 1 OKAY, and on slot 2, at the
+                            beats of jobs that ended BAD_PROFILE, ``PROF_DEG`` at H gets
+                            SLVERR and ``PROF_ENTRY`` at H + 1 OKAY
 ==========================  ============================================================
 
 With six cases at a time on the shared 8-core machine, at a load of about 17, the
@@ -675,14 +680,15 @@ The random job-flow traffic never sends a malformed page or a step-0 page for a 
 tag. Only the paced ``status_only_*`` cases send step-0 pages of a single beat, and
 only the ``same_end_*`` cases send short reads, so PROTO_ERR and the other forms of
 INPUT_ERROR stay with the ``jobs_*`` cases. Pages that name an invalid slot and
-profile writes that a live job or a commit refuses come only in the
-``status_only_*`` and ``same_end_*`` cases, ``flow_shrike``, ``flow_wryneck`` and
-``flow_kestrel``, whose writes and pages are placed rather than drawn, and the reprofiles of the other cases
-write slots 2 and 3, which no job of theirs names. In the random mixes aborts and
-timers land where the traffic puts them, so the exact-cycle races of the
-simultaneous-request table are hit only by chance. The ``same_end_*`` cases below aim
-at one of them, jobs that end in the same cycle. Whether 32 jobs are live at once
-depends on the seed, which is why ``flow_grosbeak`` checks it.
+profile writes that a live job or a commit refuses come only in the ``status_only_*``
+and ``same_end_*`` cases, ``flow_shrike``, ``flow_wryneck``, ``flow_kestrel`` and
+``flow_dipper``, whose writes and pages are placed rather than drawn, and the
+reprofiles of the other cases write slots 2 and 3, which no job of theirs names. In
+the random mixes aborts and timers land where the traffic puts them, so the
+exact-cycle races of the simultaneous-request table are hit only by chance. The
+``same_end_*`` cases below aim at one of them, jobs that end in the same cycle.
+Whether 32 jobs are live at once depends on the seed, which is why ``flow_grosbeak``
+checks it.
 
 ``make test`` runs ``flow_finch`` (aborts, reprofiles, back-pressure, ``READ_TIMEOUT``),
 ``flow_grosbeak`` (32 live jobs and a full request queue, ``WAIT_LIMIT``, failing unless
@@ -978,10 +984,10 @@ follows them as the Interface document gives them:
   reset before the expiry removes it, and an abort of such a job fails the check
   because the model does not follow it (``race_counter``, ``race_counter_wait``).
 
-All 56 script cases are checked this way, ``flow_kestrel`` and every ``jobs_*`` and
-``race_*`` case. ``race_axil`` and ``race_commit_read`` have no job and no page, so
-there the checker judges the register accesses alone: the response cycles, the held
-entry writes, the register and table values read back and the commit bits of
+All 57 script cases are checked this way, ``flow_kestrel``, ``flow_dipper`` and every
+``jobs_*`` and ``race_*`` case. ``race_axil`` and ``race_commit_read`` have no job and
+no page, so there the checker judges the register accesses alone: the response cycles,
+the held entry writes, the register and table values read back and the commit bits of
 ``IRQ_STATUS``.
 
 The cases with the most beats and requests are ``race_counter_wait`` (26 status-only
@@ -1045,6 +1051,29 @@ gave every response the model wants. On copies of the trace, each of the 13 resp
 flipped between OKAY and SLVERR fails the checker, and so does the first ``PROF_ROWS``
 write moved one cycle earlier, where SLVERR is still right but the aim is missed, and
 the removal of the status reads that show the commit busy.
+
+``flow_dipper`` aims the first of those responses at status-only beats. Two jobs on
+slot 1 fail their step-0 decodes and wait for step-1 reads while status beats are held
+at the output, and an ``ABORT`` of each ends it in the cycle E of its mark. A one-cycle
+pulse of ready accepts its status beat in the first cycle it is presented, E + 5,
+which is H. A ``PROF_DEG`` write of slot 1 executed in H of the first job must get
+SLVERR and leave the degree as it was, and one executed in H + 1 of the second must
+get OKAY and clear the valid bit, after which slot 1 commits again. Then two step-0
+pages name slot 2, which holds no valid profile, so each job ends BAD_PROFILE in the
+cycle in which the block takes its first beat, and its beat is accepted five cycles
+later in the same way. A ``PROF_DEG`` write of slot 2 executed in H must get SLVERR,
+because a job that ended BAD_PROFILE still references its slot, and a ``PROF_ENTRY``
+write executed in H + 1 must get OKAY. The script checks the responses, the values read
+back and the cycles of the aimed writes, the first beats and the handshakes, and the
+case file names the four writes in ``write_aims``.
+
+On the RTL the four handshakes fell in cycles 2,006, 2,660, 2,952 and 3,055 of the
+traffic, and the aimed writes executed there and in the cycle after, as planned, with
+the responses the model wants. On copies of the trace, the first ``PROF_DEG`` write
+moved one cycle earlier and the ``PROF_ENTRY`` write moved one cycle later each fail
+the checker on their aim, and the first ``PROF_DEG`` write answered OKAY fails it on
+the response, the degree read back and the job after it. The case costs about 13 s of
+CPU time, 7 s to generate, 2 s to simulate and 4 s to check.
 
 Known failures
 --------------

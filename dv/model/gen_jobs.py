@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Write the directed script of one jobs_*, race_* or flow_kestrel case for the top-level
-testbench."""
+"""Write the directed script of one jobs_*, race_*, flow_kestrel or flow_dipper case for
+the top-level testbench."""
 
 import argparse
 import hashlib
@@ -3145,6 +3145,81 @@ def flow_kestrel(s):
     s.check_counters()
 
 
+def flow_dipper(s):
+    """Profile table writes aimed at the status handshake H of status-only packets. Two
+    jobs on slot 1 wait for their step-1 reads and are aborted, and two step-0 pages name
+    slot 2, which holds no valid profile, so their jobs end BAD_PROFILE at creation.
+    Each status-only beat is held at the output and accepted by a one-cycle pulse of
+    ready in the first cycle it is presented, E + 5, which is H. A table write of the
+    job's slot executed in H is refused, because the job references its slot up to and
+    including H, whatever its outcome, and one executed in H + 1 is taken. The writes are
+    PROF_DEG, except the last, a PROF_ENTRY write of slot 2."""
+    s.begin(epoch=11, iter_max=[1, 10, 10])
+    s.load_profile(1)
+    s.commit_good(1)
+    _, degrees, words = s.profile.register_words()
+    deg_mask = REG["PROF_DEG_MASK"]
+    status = {slot: REG["REG_PROF_STATUS"](slot) for slot in (1, 2)}
+    first = STATUS_END + STATUS_ONLY
+
+    # Aborted jobs on slot 1: PROF_DEG in H, refused, and in H + 1, taken
+    degree = REG["REG_PROF_DEG"](1, 3)
+    for n, late in enumerate((0, 1)):
+        tag = 2 + n
+        s.timeline_reset()
+        read = s.send_read(f"a{n}", s.bad(1), tag=tag, step=0, profile=1, last_step=1)
+        s.decoded(read, 1, profile=1)
+        job = len(s.plan) - 1
+        s.request(tag, 1)
+        s.add("OUT", 0)
+        s.expect(tag, ABORTED, step=1, profile=1)
+        mark = s.label(f"abort{n}")
+        s.add("MARK", mark)
+        pulse(s, mark, first, 0)
+        write_aimed(s, mark, ABORT_LEAD, REG["REG_ABORT"], tag)
+        resp = "OKAY" if late else "SLVERR"
+        data = degrees[3] if late else degrees[3] ^ 1
+        aim_write(s, degree, resp, "handshake", job, late)
+        write_aimed(s, mark, first + late - EXECUTE, degree, data, resp=resp)
+        s.add("JOIN")
+        s.add("CYCLE", "status", mark, first)
+        s.add("OUT", 1)
+        s.packets_seen()
+        s.response(tag)
+        s.read(degree, degrees[3], deg_mask)
+        s.read(status[1], 0 if late else PROF_VALID, PROF_FLAGS_LIVE)
+    s.commit_good(1)
+
+    # BAD_PROFILE jobs on slot 2: PROF_DEG in H, refused, and PROF_ENTRY in H + 1, taken
+    degree, entry = REG["REG_PROF_DEG"](2, 0), REG["REG_PROF_ENTRY"](2, 0, 0)
+    s.write(degree, degrees[0])
+    taken = PAGE_LEAD + TAKE
+    runs = ((degree, degrees[0] ^ 1, 0), (entry, words[0][0], 1))
+    for n, (addr, data, late) in enumerate(runs):
+        tag = 6 + n
+        s.timeline_reset()
+        s.add("OUT", 0)
+        mark = s.label(f"b{n}")
+        s.add("MARK", mark)
+        page = s.send_read(f"b{n}.page", s.good(1)[0], tag=tag, step=0, profile=2, lead=delayed(PAGE_LEAD))
+        job = len(s.plan) - 1
+        s.expect(tag, BAD_PROFILE, step=0, profile=2)
+        pulse(s, mark, taken + STATUS_ONLY, 0)
+        resp = "OKAY" if late else "SLVERR"
+        aim_write(s, addr, resp, "handshake", job, late)
+        write_aimed(s, mark, taken + STATUS_ONLY + late - EXECUTE, addr, data, resp=resp)
+        s.add("JOIN")
+        s.add("CYCLE", f"{page}.first", mark, PAGE_LEAD)
+        s.add("CYCLE", "status", mark, taken + STATUS_ONLY)
+        s.add("OUT", 1)
+        s.packets_seen()
+        s.read(addr, degrees[0] if addr == degree else data, deg_mask if addr == degree else ENTRY_MASK)
+        s.read(status[2], 0, PROF_FLAGS_LIVE)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
 def queue_end_run(s, name, waiting, other, late):
     """The job of tag waiting fails step 0 while the tag's previous request is still
     outstanding, and the response that closes that request comes in the end decision Y
@@ -3390,7 +3465,7 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      race_cfg_llr, race_cfg_ofs, race_cfg_ctrl,
                                      race_timer_freeze, race_counter_read, race_counter_wait,
                                      race_abort_discard, race_abort_core,
-                                     race_irq_packet, race_live_release, flow_kestrel,
+                                     race_irq_packet, race_live_release, flow_kestrel, flow_dipper,
                                      race_abort_expiry, race_abort_expiry_near,
                                      race_queue_end, race_rsp_handshake,
                                      race_input_error, race_page_request)}

@@ -159,7 +159,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | jobs live at once | 32 | 32 (`flow_grosbeak`) | `make test` |
 | profiles loaded at run time | up to 4 | 4, in the job-flow cases | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2, 2,000 codewords per point | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
-| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 647 of 647: 480 model tests (339 of the decoder's model, 141 of the tracker's), 18 check-node tests, 115 top-level cases and 34 tracker cases, with no known failure | `make test` |
+| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 648 of 648: 480 model tests (339 of the decoder's model, 141 of the tracker's), 18 check-node tests, 116 top-level cases and 34 tracker cases, with no known failure | `make test` |
 | reset in mid-traffic, and an access on every port in the first cycle after it | pass | pass (`jobs_reset`, `flow_linnet`) | `make test` |
 | Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 24 `lint_off` lines in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
 | unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
@@ -478,19 +478,23 @@ the fitted valley that replaced it (see the known issues).
   assertion `a_status_only_cycle` checks in simulation, and `held_end` reads from
   `vy_sched_ctrl` whether an end decision emits a packet.
 - Profiles written during traffic are covered in the flow cases only by `flow_shrike`,
-  `flow_wryneck` and `flow_kestrel`, whose writes are placed between chosen jobs or
-  aimed at chosen cycles. The other flow cases rewrite slots 2 and 3, which none of
-  their jobs names, so their writes are never refused. The job-flow model takes the
-  end of a commit from the trace, between the last `PROF_STATUS` read that shows it
-  busy and the first that shows it done, because the Interface document bounds a
-  commit only by 20,000 cycles. A job created between those reads may end BAD_PROFILE
-  or decode, and its packet decides. The three responses that the Interface document
-  fixes in Profiles (a table write executed in the cycle in which the status beat of a
-  job of its slot is accepted, SLVERR; a write of `PROF_COMMIT` with bit 0 clear, the
-  response of a commit; a write of `PROF_STATUS` or `PROF_TIMING`, OKAY) are aimed at
-  only by `flow_kestrel`, on slot 1 of the default profile and at the status beats of
-  decode packets. No case aims a table write at the handshake of a status-only beat or
-  of a job that ended BAD_PROFILE, or at `PROF_DEG`.
+  `flow_wryneck`, `flow_kestrel` and `flow_dipper`, whose writes are placed between
+  chosen jobs or aimed at chosen cycles. The other flow cases rewrite slots 2 and 3,
+  which none of their jobs names, so their writes are never refused. The job-flow
+  model takes the end of a commit from the trace, between the last `PROF_STATUS` read
+  that shows it busy and the first that shows it done, because the Interface document
+  bounds a commit only by 20,000 cycles. A job created between those reads may end
+  BAD_PROFILE or decode, and its packet decides. The three responses that the
+  Interface document fixes in Profiles (a table write executed in the cycle in which
+  the status beat of a job of its slot is accepted, SLVERR; a write of `PROF_COMMIT`
+  with bit 0 clear, the response of a commit; a write of `PROF_STATUS` or
+  `PROF_TIMING`, OKAY) are all aimed at only by `flow_kestrel`, on slot 1 of the
+  default profile and at the status beats of decode packets. `flow_dipper` aims the
+  first of them at status-only beats as well, with `PROF_DEG` writes at the handshakes
+  of two aborted jobs on slot 1 and with a `PROF_DEG` and a `PROF_ENTRY` write at those
+  of two jobs on slot 2 that ended BAD_PROFILE. No case aims a table write at the status beat of a job that ended
+  TIMEOUT, READ_ERROR or INPUT_ERROR, and no `PROF_ENTRY` write held by a waiting read
+  executes in a status handshake.
 - The end of a commit is known only between two `PROF_STATUS` reads, so the job-flow
   model judges `COMMIT_DONE` and `COMMIT_ERR` only at reads that see that window whole,
   and a W1C clear that executes inside it leaves the bit unjudged. The Interface
