@@ -419,14 +419,15 @@ Every other register read is judged too. A read of a read-write register (``CTRL
 tables) must return the word of the last write accepted in an earlier cycle, with 0 in
 every bit outside the register's fields. A write accepted in the read's own cycle or
 later is not seen, whatever the order of the B and R responses. Before the first write
-of the trace the register holds the word that the case's setup left, which the
-generator works out from its setup writes and passes as ``registers`` in
-``model.json``, and after a reset it holds its reset value from ``vy_regs.h``. The
-Interface document gives ``READ_TIMEOUT`` and ``WAIT_LIMIT`` no field, so all 32 bits
-are read back. ``ID`` must read ``0x5659_0100``, and ``ABORT`` and ``PROF_COMMIT``
-must read 0. For example, with ``GAMMA`` at ``0x0605`` after setup, a write of
-``0x0304`` accepted in cycle 100 is seen by a read accepted in 101 and not by one
-accepted in 100, even when that read's R comes 30 cycles after the write's B.
+of the trace the register holds the word that the case's setup left, which the generator
+works out from its setup writes and passes as ``registers`` in ``model.json``, and after
+a reset it holds its reset value from ``vy_regs.h``. The Interface document gives
+``READ_TIMEOUT`` and ``WAIT_LIMIT`` no field, so all 32 bits are read back. ``ID`` must
+read ``0x5659_0100``, and ``ABORT`` and ``PROF_COMMIT`` must read 0. For example, with
+``GAMMA`` at ``0x0605`` after setup, a write of ``0x0304`` accepted in cycle 100 is seen
+by a read accepted in 101 and not by one accepted in 100, even when that read's R comes
+30 cycles after the write's B. A reset drops a register access in progress without its
+response, so the model forgets the handshakes of an access still open at the reset.
 
 A case plans its profile writes in ``profile_plan``, a list of ``[cycle, action]``.
 ``LOAD slot name`` writes the table of a shipped profile, ``ROWS slot name`` and
@@ -663,8 +664,8 @@ The tests of ``test_register_values.py`` put a ``GAMMA`` read one cycle before a
 in its cycle and one and two cycles after it, with the B and R responses in either
 order, and check the setup's words before any write, the reset values after a reset,
 the bits outside the fields of every read-write register, ``ID``, ``ABORT`` and
-``PROF_COMMIT``, and a read that the case gives no setup word for. Each also checks
-that the other value fails.
+``PROF_COMMIT``, a read that the case gives no setup word for, and a write and a read
+cut off by a reset. Each also checks that the other value fails.
 
 The tests of ``test_profile_slots.py`` put a profile write one cycle before a job's
 creation, in it, inside the job's life, at its status handshake and one cycle after,

@@ -20,9 +20,10 @@ def read(addr, accepted, data, r=None):
     return dict(addr=addr, ar=accepted, rv=accepted + 2, r=r or accepted + 3, data=data)
 
 
-def judge(items, resets=(), registers=SETUP):
+def judge(items, resets=(), registers=SETUP, cut=()):
     lines = ["START 10", "X 10 1", "IR 10 1", "OR 10 1"]
     body = [(cycle, f"X {cycle} 0") for cycle in resets]
+    body += [(int(line.split()[1]), line) for line in cut]
     for item in items:
         if "ar" in item:
             body += [(item["ar"], f"AR {item['ar']} {item['addr']:04x}"), (item["rv"], f"RV {item['rv']}"),
@@ -123,3 +124,12 @@ def test_written_words_follow_a_register_script():
     assert words["GAMMA"] == FIELDS["GAMMA"]
     assert words["CTRL"] == 0x301
     assert words["ITER_MAX"] == reset_word("ITER_MAX")
+
+
+def test_an_access_cut_off_by_a_reset_is_dropped():
+    # The write accepted just before the reset never gets its B, so the next B belongs
+    # to the write after the reset
+    items = [write(GAMMA, NEW, 300), read(GAMMA, 310, NEW)]
+    model = judge(items, resets=[200], cut=[f"AW 199 {GAMMA:04x}", "WD 199 00000102", f"AR 199 {GAMMA:04x}"])
+    assert model.errors == []
+    assert model.writes[0]["data"] == NEW

@@ -299,9 +299,11 @@ class FlowModel:
                     self.reads[-1]["rv"], r_shown = r_shown, None
             elif kind == "X":
                 if int(f[2]) == 0:
+                    # Reset drops a register access in progress without its response
                     self.resets.append(cycle)
                     open_page, payload, presented = None, [], None
                     shown.clear()
+                    aw, wd, ar = [], [], []
                     b_shown = r_shown = None
             elif kind == "RESET_END":
                 self.reset_end.append(cycle)
