@@ -367,7 +367,17 @@ page can start its conversion there. The input discards one read a cycle, the co
 one first. A read is complete from the cycle after its last page is taken until its
 lists are ready in R, whether it waits for a channel page or converts. So when an
 abort of every job reaches a complete and a loading read, the loading one is discarded
-a cycle later. A page that waits for the core is never discarded in the cycle of an
+a cycle later. A read is loading from the cycle in which the block takes the first
+beat of its first page, unless that beat shows an input error, so a job whose first
+page starts with a strobe out of order still waits for its read in that cycle. A job
+marked while its read loads ends ABORTED at the discard even when an error response,
+an input error or a timer expiry of the job falls in the mark cycle or in a later
+cycle up to the discard. Such an error response closes the request and is counted in
+neither ``CNT_RSP_LATE`` nor ``CNT_RSP_DROP``, such an expiry is not counted in
+``CNT_TIMEOUT``, and the rest of the page is drained without a count. For example,
+with the mark set in cycle 500 while a step-1 read loads, an error response in 500
+or 501 ends the job ABORTED in 501, and one in 499 ends it READ_ERROR in 499.
+A page that waits for the core is never discarded in the cycle of an
 end decision, so a discard that falls on one moves to the next cycle. Only one page
 can wait for the core, because a running decode holds the other channel page until the
 cycle after its end decision. A job whose decode starts in the cycle of the mark or
@@ -711,10 +721,9 @@ abort mark and the start of the job's decode in the      decode first, stopped a
 same cycle                                               first iteration end
 abort mark and the creation of a job on its tag in the   creation first, the job ends
 same cycle                                               ABORTED in the next cycle
-abort mark and a timer expiry of the job in the same     ABORTED
-cycle, or while the job waits for its discard
-abort mark and an error response of a job that waits     ABORTED
-for its read, in the same cycle
+abort mark and a timer expiry, an error response or an   ABORTED, at the discard for
+input error of the job in the same cycle, or while the   a loading read (Abort)
+job waits for its discard
 input error of a read and an error response or a timer   INPUT_ERROR
 expiry of its job in the same cycle
 step-0 page taken in the cycle of the status handshake   the tag is still live

@@ -287,14 +287,16 @@ cycle with an error response. For example, with ``WAIT_LIMIT`` at 3,000 and an e
 decision at cycle 10,000, the job ends TIMEOUT at 13,001 unless the last beat of its
 read is taken by then.
 
-A job whose read is loading ends only at the discard after its abort mark, but the
-mark holds off its timer from the mark on. A timer that expires in the mark cycle or
-in any later cycle up to the discard therefore leaves the job ABORTED, and
-``CNT_TIMEOUT`` does not count it. The job takes its turn among the expiries in the
-mark cycle, and none after it. In the example above, a mark set at 13,001 while the read loads ends the
-job ABORTED at the discard in 13,002. An error response or an input error in those
-cycles ends the job there, ahead of the discard, which the Interface document does
-not settle (see the known issues in the README).
+A job whose read is loading ends only at the discard after its abort mark, and the
+mark holds off every other end from the mark on. A timer expiry, an error response or
+an input error in the mark cycle or in any later cycle up to the discard therefore
+leaves the job ABORTED at the discard, and neither ``CNT_TIMEOUT`` nor
+``CNT_RSP_LATE`` counts it. The job takes its turn among the expiries in the mark
+cycle, and none after it. In the example above, a mark set at 13,001 while the read
+loads ends the job ABORTED at the discard in 13,002. A read loads from the cycle in
+which the block takes its first beat, unless that beat shows an input error. A job
+whose first page starts with a strobe out of order therefore still waits for its read
+in that cycle, and a mark there ends it ABORTED at once.
 
 The model also places every status-only beat, every end decision of a decode packet
 and every read request to the cycle, by the rules of the Interface document
@@ -323,14 +325,13 @@ strobe is out of order, the first beat whose header differs from the beat before
 (the testbench traces that beat as ``IH``), or TLAST of a page of other than 72 beats,
 including a page that runs past beat 72. So a step-0 page of a single beat ends its job
 at its creation, and a page of 73 beats ends it with its 73rd beat, not the 72nd. The page loads up to that cycle and the rest is drained, and a page
-whose first beat shows the error loads nothing. An abort whose discard falls in or
-before that cycle, or a timer that expires before it, ends the job first. An error
-response or a timer expiry in the cycle of the input error leaves the job INPUT_ERROR, as
-the Interface document has it. It does not rank an abort against an input error in one
-cycle, and the model takes the abort first. A read of step 1 or 2 that stops after some
-of its pages ends INPUT_ERROR in the first cycle, with the block enabled, in which the
-first beat of a later page waits in the input register, and that cycle is an input
-stall for the read timers. A case can name groups of jobs that must end in one cycle
+whose first beat shows the error loads nothing. An abort mark set in or before that
+cycle, or a timer that expires before it, ends the job first. An error response or a
+timer expiry in the cycle of the input error leaves the job INPUT_ERROR, as the
+Interface document has it. A read of step 1 or 2 that stops after some of its pages
+ends INPUT_ERROR in the first cycle, with the block enabled, in which the first beat
+of a later page waits in the input register, and that cycle is an input stall for the
+read timers, also when an abort mark holds the error off. A case can name groups of jobs that must end in one cycle
 (``same_end``), which ``check_flow.py`` checks on the model's ends. A request reaches
 the head of the queue in Q + 2, or in the cycle after the one ahead of it leaves, and
 it leaves when the request port is free, or is dropped there when its job has ended in
@@ -449,6 +450,14 @@ that many cycles from the expiry while the read loads. For a job marked before i
 limit, which takes no turn, the expiry is the cycle in which it reaches the limit. The expiry depends on every
 freeze of the timer, which no port shows, so the script alone could not tell a case
 that drifted off its race.
+
+A directed case can aim one event of a read at another, in ``event_aims``. Each aim
+names a job of the plan, a step, the event, the base event and the cycles between them.
+The events are the job's first abort mark, its first error response at that step, the
+beat that shows an input error of the read and the read timer's expiry. An aim can also
+name whether the read loads in the cycle of the event and the cycle of the job's end
+counted from the base. ``check_flow.py`` prints every aim that is met and fails the
+case on any other.
 
 A directed case can also aim single profile writes, in ``write_aims``. Each aim names
 a write by its address and its place among the writes to that address in the trace,
@@ -611,8 +620,13 @@ cycle a to reach a job created in a + 1 or in a + 2, the cycle of its mark, and 
 one created in a + 3. The tests of ``test_abort_load.py`` set an abort mark one cycle
 before, in and one cycle after the timer expiry of a loading read, for a step-1 read
 timer, a step-0 wait limit and a step-0 page one beat short, and once with the discard
-moved a cycle later by a complete read that is discarded first. They check the
-outcome, its cycle and ``CNT_TIMEOUT``, and that the other outcome fails. The tests of
+moved a cycle later by a complete read that is discarded first. They put an error
+response a cycle before the mark, in it and in the discard cycle, and in the cycle
+between a mark and a discard that waits behind a complete read. They put a short page,
+a header change and a strobe out of order a cycle before, in and after the mark cycle
+of a loading step-1 read, and a strobe out of order on the first page, which leaves the
+job waiting, next to the mark. They check the outcome, its cycle and the counters, that
+the other outcome fails, and that an event aim fails a mark one cycle off. The tests of
 ``test_flow_timing.py`` work through the examples of
 the Interface document for both rules and move E and Q, the port's ready, the number of
 jobs that end together, a decode packet that meets a status-only beat and a cancelled

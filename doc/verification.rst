@@ -461,6 +461,24 @@ case                        purpose
                             READ_ERROR. TLAST of the short page taken in the cycle of
                             the read timer's expiry: INPUT_ERROR, and one cycle later
                             TIMEOUT
+``race_input_error_kinds``  strobe 2 in the place of strobe 1 and a header change at
+                            beat 40 of a step-1 read, each in the cycle of an error
+                            response and in that of the read timer's expiry:
+                            INPUT_ERROR
+``race_abort_input_error``  an abort mark in the cycle in which the block takes the beat
+                            that shows an input error of a loading step-1 read (TLAST
+                            of a 40-beat page, a header change at beat 40, strobe 2 in
+                            the place of strobe 1): ABORTED at the discard in M + 1.
+                            Strobe 1 in the place of strobe 0 leaves the job waiting,
+                            and the mark ends it ABORTED in M. A mark one cycle after a
+                            header change or a first page out of order finds the job
+                            ended INPUT_ERROR
+``race_mark_read_error``    an error response in the mark cycle M of a job whose step-1
+                            read loads, and in M + 1: ABORTED at the discard in M + 1,
+                            and one cycle before the mark READ_ERROR. Then an abort of
+                            every job that meets that read and a complete step-0 read,
+                            with the error response in M + 1: the complete read ends in
+                            M + 1 and the loading one ABORTED in M + 2
 ``race_page_request``       a step-1 page whose first beat the block takes in the
                             handshake cycle of its request: dropped and counted, and
                             the job is aborted while it waits. Taken one cycle later,
@@ -612,6 +630,12 @@ checks:
 - for every group of jobs that a case names in ``same_end``, the named outcome of
   each and one end cycle for all of them in the model's replay (a job given with a
   third field must end that many cycles after the others).
+- for every event that a case aims in ``event_aims``, its cycle counted from another
+  event of the same read in the model's replay. The events are the job's first abort
+  mark, its first error response at that step, the beat that shows an input error and
+  the read timer's expiry. An aim can also say whether the read loads in the cycle of
+  the event and in which cycle the job ends, so a case whose meeting drifts by a cycle,
+  for example behind an input stall that no ``CYCLE`` line sees, fails.
 
 Both timing rules were shown to catch a one-cycle move of the RTL, on copies with the
 RTL assertions compiled out so that only the port checks could see it. A status-only
@@ -974,7 +998,7 @@ follows them as the Interface document gives them:
   reset before the expiry removes it, and an abort of such a job fails the check
   because the model does not follow it (``race_counter``, ``race_counter_wait``).
 
-All 56 script cases are checked this way, ``flow_kestrel`` and every ``jobs_*`` and
+All 59 script cases are checked this way, ``flow_kestrel`` and every ``jobs_*`` and
 ``race_*`` case. ``race_axil`` and ``race_commit_read`` have no job and no page, so
 there the checker judges the register accesses alone: the response cycles, the held
 entry writes, the table values read back and the commit bits of ``IRQ_STATUS``.
@@ -1042,7 +1066,26 @@ the removal of the status reads that show the commit busy.
 Known failures
 --------------
 
-No case fails on the current RTL, and ``KNOWN_FAIL`` of ``dv/run_tests.py`` is empty.
+Two cases fail on the current RTL and are listed in ``KNOWN_FAIL`` of
+``dv/run_tests.py``, each with the pattern of its failure, which also requires every
+aim of the case to be met.
+
+``race_abort_input_error`` fails on its first four runs. The Interface document ranks
+an abort mark ahead of an input error of the job in the same cycle (Simultaneous
+requests), so a loading read ends ABORTED at its discard in M + 1, and a job whose first
+page starts with a strobe out of order, which still waits for its read, ends ABORTED in
+M. The RTL ends all four INPUT_ERROR in M, the cycle of the error, for a short page, a
+header change and a strobe out of order on the second page or on the first. Its two
+runs with the mark one cycle after the error pass.
+
+``race_mark_read_error`` fails on two runs. The Interface document ends a job whose
+read loads ABORTED at the discard when an error response comes in the mark cycle or
+while the job waits for its discard (Abort). The RTL ends the job READ_ERROR in the
+cycle of the response, both with the response in the mark cycle and with the response
+in M + 1 while the discard waits behind that of a complete read until M + 2. In the
+second run the packet of that job then leaves ahead of the one of the job whose complete
+read was discarded in M + 1. An error response in the discard cycle itself leaves the
+job ABORTED, as required.
 
 ``race_abort_expiry`` failed until ``vy_rrc`` stopped ending a loading job TIMEOUT when
 its abort mark is set in the cycle of its timer expiry. The Interface document ends

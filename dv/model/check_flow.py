@@ -90,6 +90,67 @@ def check_mark_aims(model, aims):
     return proof
 
 
+def event_cycle(model, job, step, event):
+    """Cycle of the job's first event of a kind at a step, from the model, or NEVER."""
+    pages = job.pages.get(step, [])[:PAGES[step]]
+    if event == "mark":
+        return min(model.marks_for(job, job.created), default=NEVER)
+    if event == "response":
+        return min((rsp["cycle"] for s, rsp in job.responses if s == step and rsp["error"]), default=NEVER)
+    if event == "input_error":
+        return min((page.error for page in pages if page.error is not None), default=NEVER)
+    if event == "expiry":
+        expiry = model.slots.get((job.plan, step), NEVER)
+        if expiry >= NEVER:
+            expiry = min((c["reached"] for c in model.candidates if c["key"] == (job.plan, step)),
+                         default=NEVER)
+        return expiry
+    raise ValueError(f"unknown event {event}")
+
+
+def check_event_aims(model, aims):
+    """Every aimed event must fall the named number of cycles after the base event of
+    the same read, so that a case that drifts off its meeting fails. An aim can also
+    name whether the read loads in the cycle of the event, and the cycle of the job's
+    end counted from the base. Returns the proof lines."""
+    jobs = {job.plan: job for job in model.jobs}
+    proof = []
+    for aim in aims:
+        plan, step, event, base, delta = aim["job"], aim["step"], aim["event"], aim["base"], aim["delta"]
+        job = jobs.get(plan)
+        if job is None:
+            model.error(f"event aim: job {plan} is not in the trace")
+            continue
+        name = f"event aim: job {plan} (tag {job.tag}) step {step}"
+        at, since = event_cycle(model, job, step, event), event_cycle(model, job, step, base)
+        if max(at, since) >= NEVER:
+            model.error(f"{name}: needs a {event} and a {base}, the model has "
+                        f"{at if at < NEVER else 'none'} and {since if since < NEVER else 'none'}")
+            continue
+        pages = job.pages.get(step, [])[:PAGES[step]]
+        whole = len(pages) == PAGES[step] and all(page.error is None for page in pages)
+        first = pages[0].taken_first if pages and pages[0].error != pages[0].taken_first else NEVER
+        complete = pages[-1].taken_last if whole else NEVER
+        loads = first <= at < complete
+        outcome = OUTCOME_NAMES[job.allowed[0][0]] if job.allowed else "no outcome"
+        end = job.end_window[0]
+        text = (f"{name}: {event} at {at}, {base} at {since}, read "
+                f"{'loading' if loads else 'not loading'} then, ends {outcome} at "
+                f"{end if end < NEVER else 'never'}")
+        missed = []
+        if at - since != delta:
+            missed.append(f"{event} {delta:+d} cycles from the {base}")
+        if "loading" in aim and loads != aim["loading"]:
+            missed.append(f"the read {'loading' if aim['loading'] else 'not loading'} then")
+        if "end" in aim and end - since != aim["end"]:
+            missed.append(f"the end {aim['end']:+d} cycles from the {base}")
+        if missed:
+            model.error(f"{text}, the case aims at {' and '.join(missed)}")
+        else:
+            proof.append(text)
+    return proof
+
+
 def register_name(reg, addr):
     found = profile_register(reg, addr)
     if found is None:
@@ -190,6 +251,7 @@ def main():
     proof = check_same_end(model, config.get("same_end", []))
     proof += check_write_aims(model, config.get("write_aims", []))
     proof += check_mark_aims(model, config.get("mark_aims", []))
+    proof += check_event_aims(model, config.get("event_aims", []))
 
     for note in model.notes:
         print(f"note: {note}")

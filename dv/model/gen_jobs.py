@@ -129,6 +129,7 @@ class Script:
         self.configured = None
         self.write_aims = []
         self.mark_aims = []
+        self.event_aims = []
 
     # Codewords
 
@@ -382,6 +383,8 @@ class Script:
         aims = {"write_aims": self.write_aims} if self.write_aims else {}
         if self.mark_aims:
             aims["mark_aims"] = self.mark_aims
+        if self.event_aims:
+            aims["event_aims"] = self.event_aims
         return dict(name=self.name, **self.configured, jobs=jobs, page_jobs=self.page_jobs, **aims)
 
     def decisions(self):
@@ -3341,6 +3344,195 @@ def race_input_error(s):
     s.check_counters()
 
 
+# Beat of a step-1 page whose header changes from there on, and the beat of each kind
+# of input error that shows it
+HEADER_CHANGE = 40
+ERROR_BEAT = {"short": SHORT_PAGE - 1, "header": HEADER_CHANGE, "strobe": 0, "first": 0}
+
+
+def step1_error_setup(s, name, tag, kind):
+    """Tag fails step 0 and requests step 1, and for a strobe out of order the strobe-0
+    page goes first, whole. Returns the codeword and the label of a mark set after
+    that."""
+    w = s.bad(1)
+    s.failed_step0(f"{name}0", w, tag=tag)
+    if kind == "strobe":
+        s.add("PAGE", s.label(f"{name}1.0"), f"{header(tag, 1, 0, epoch=s.epoch):05x}",
+              s.page(s.strobes(w, 1)[0][0]), BEATS)
+    mark = s.label(f"{name}.mark")
+    s.add("MARK", mark)
+    return w, mark
+
+
+def broken_page(s, name, word, tag, kind, lead=()):
+    """The step-1 page that shows an input error of the kind: TLAST of a 40-beat page
+    (short), a header change at beat 40 (header), strobe 2 in the place of strobe 1
+    (strobe) or strobe 1 in the place of strobe 0 (first). Returns the beat that shows
+    the error."""
+    strobe = {"strobe": 2, "first": 1}.get(kind, 0)
+    hdr = header(tag, 1, strobe, epoch=s.epoch)
+    fields = [*lead, "PAGE", s.label(f"{name}1"), f"{hdr:05x}", s.page(s.strobes(word, 1)[0][strobe]),
+              SHORT_PAGE if kind == "short" else BEATS]
+    if kind == "header":
+        fields += [HEADER_CHANGE, f"{hdr ^ 1 << 10:05x}"]
+    s.add(*fields)
+    return ERROR_BEAT[kind]
+
+
+def error_meets_response(s, name, tag, kind):
+    """A step-1 read whose input error of the kind meets an error response in the cycle
+    in which the block takes the beat that shows it."""
+    w, mark = step1_error_setup(s, name, tag, kind)
+    shown = PAGE_LEAD + broken_page(s, name, w, tag, kind, delayed(PAGE_LEAD)) + TAKE
+    s.add(*delayed(shown), "RSP", s.label(f"{name}.rsp"), tag, 1, s.epoch)
+    s.add("JOIN")
+    s.add("CYCLE", f"{name}1.first", mark, PAGE_LEAD)
+    s.add("CYCLE", "rsp", mark, shown)
+    s.event_aims.append(dict(job=len(s.plan) - 1, step=1, event="response", base="input_error", delta=0))
+    s.expect(tag, INPUT_ERROR, step=1)
+    s.packets_seen(limit=400)
+
+
+def error_meets_timer(s, name, tag, kind, limit):
+    """A step-1 read whose input error of the kind meets its read timer's expiry."""
+    w, _ = step1_error_setup(s, name, tag, kind)
+    expiry = s.decode_end(1) + limit + EXPIRY
+    beat = ERROR_BEAT[kind]
+    s.add("AT", f"{name}0", expiry - TAKE - beat)
+    broken_page(s, name, w, tag, kind)
+    s.add("CYCLE", f"{name}1.first", f"{name}0", expiry - TAKE - beat)
+    s.event_aims.append(dict(job=len(s.plan) - 1, step=1, event="expiry", base="input_error", delta=0))
+    s.expect(tag, INPUT_ERROR, step=1)
+    s.packets_seen(limit=400)
+    s.response(tag)
+
+
+def race_input_error_kinds(s):
+    """race_input_error with a strobe out of order and a header change: each meets an
+    error response and the read timer of its job in the cycle in which the block takes
+    the beat that shows it, and the job ends INPUT_ERROR."""
+    s.begin(epoch=11, iter_max=[1, 1, 10])
+    for name, tag, kind in (("a", 1, "strobe"), ("b", 2, "header")):
+        error_meets_response(s, name, tag, kind)
+        s.timeline_reset()
+    limit = 400
+    s.write(REG["REG_READ_TIMEOUT"], limit)
+    for name, tag, kind in (("c", 3, "strobe"), ("d", 4, "header")):
+        error_meets_timer(s, name, tag, kind, limit)
+        s.timeline_reset()
+    s.write(REG["REG_READ_TIMEOUT"], 0)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def abort_meets_error(s, name, tag, kind, delta):
+    """An abort mark set delta cycles after the block takes the beat of a step-1 read
+    that shows an input error of the kind. A mark in that cycle ends a loading read
+    ABORTED at the discard in the next cycle, and a read whose first beat shows the
+    error, which still waits, ABORTED at once. A mark one cycle later finds the job
+    ended INPUT_ERROR."""
+    w, mark = step1_error_setup(s, name, tag, kind)
+    shown = PAGE_LEAD + broken_page(s, name, w, tag, kind, delayed(PAGE_LEAD)) + TAKE
+    abort_aimed(s, mark, shown + delta, tag)
+    s.add("JOIN")
+    s.add("CYCLE", f"{name}1.first", mark, PAGE_LEAD)
+    waits = kind == "first"
+    if delta > 0:
+        s.expect(tag, INPUT_ERROR, step=1)
+        end = 0
+    else:
+        s.expect(tag, ABORTED, step=1)
+        end = delta + (0 if waits else 1)
+    s.event_aims.append(dict(job=len(s.plan) - 1, step=1, event="mark", base="input_error",
+                             delta=delta, loading=not waits, end=end))
+    s.packets_seen(limit=400)
+    s.response(tag)
+
+
+def race_abort_input_error(s):
+    """An abort mark in the cycle in which the block takes the beat that shows an input
+    error of the job's step-1 read: TLAST of a short page, a header change and a strobe
+    out of order while the read loads, and a strobe out of order on the first page while
+    the job still waits. The job ends ABORTED, at the discard or at once. With the mark
+    a cycle later it ends INPUT_ERROR."""
+    s.begin(epoch=12, iter_max=[1, 1, 10])
+    for name, tag, kind, delta in (("a", 1, "short", 0), ("b", 2, "header", 0), ("c", 3, "strobe", 0),
+                                   ("d", 4, "first", 0), ("e", 5, "header", 1), ("f", 6, "first", 1)):
+        abort_meets_error(s, name, tag, kind, delta)
+        s.timeline_reset()
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+# The abort mark of race_mark_read_error falls where the block takes this beat of the
+# first step-1 page
+MARK_BEAT = 40
+
+
+def response_meets_mark(s, name, tag, delta):
+    """An error response delta cycles after the abort mark of a job whose step-1 read
+    loads. From the mark up to the discard in the next cycle the job ends ABORTED at the
+    discard, and a response a cycle before the mark ends it READ_ERROR."""
+    w = s.bad(1)
+    s.failed_step0(f"{name}0", w, tag=tag)
+    mark = s.label(f"{name}.mark")
+    s.add("MARK", mark)
+    s.add(*delayed(PAGE_LEAD), "PAGE", s.label(f"{name}1"), f"{header(tag, 1, 0, epoch=s.epoch):05x}",
+          s.page(s.strobes(w, 1)[0][0]), BEATS)
+    at = PAGE_LEAD + MARK_BEAT + TAKE
+    s.add(*delayed(at + delta), "RSP", s.label(f"{name}.rsp"), tag, 1, s.epoch)
+    abort_aimed(s, mark, at, tag)
+    s.add("JOIN")
+    s.add("CYCLE", f"{name}1.first", mark, PAGE_LEAD)
+    s.add("CYCLE", "rsp", mark, at + delta)
+    outcome, end = (READ_ERROR, -1) if delta < 0 else (ABORTED, 1)
+    s.expect(tag, outcome, step=1)
+    s.event_aims.append(dict(job=len(s.plan) - 1, step=1, event="response", base="mark", delta=delta,
+                             loading=True, end=end))
+    s.packets_seen(limit=400)
+
+
+def response_meets_discard(s, name, tag, other):
+    """An abort of every job marks a loading step-1 read of the tag and a complete
+    step-0 read of the other tag in M. The input discards the complete read in M + 1 and
+    the loading one in M + 2, and an error response of the tag in M + 1 meets the job
+    while it waits for its discard."""
+    w = s.bad(1)
+    s.failed_step0(f"{name}0", w, tag=tag)
+    first = s.send_read(f"{name}.other", s.word(GOOD_SNR), tag=other, step=0)
+    s.add("&", "PAGE", s.label(f"{name}1"), f"{header(tag, 1, 0, epoch=s.epoch):05x}",
+          s.page(s.strobes(w, 1)[0][0]), BEATS)
+    mark = NEXT_READ + 5
+    s.add("AT", first, mark - PAGE_LEAD)
+    s.add(*delayed(PAGE_LEAD + 1), "RSP", s.label(f"{name}.rsp"), tag, 1, s.epoch)
+    abort_aimed(s, first, mark)
+    s.add("JOIN")
+    s.add("CYCLE", "rsp", first, mark + 1)
+    s.dropped(first, first, mark + 1)
+    complete = s.expect(other, ABORTED, step=0)
+    loading = s.expect(tag, ABORTED, step=1)
+    s.event_aims.append(dict(job=len(s.plan) - 2, step=1, event="response", base="mark", delta=1,
+                             loading=True, end=2))
+    s.packets_seen(limit=400)
+    s.add("ORDER", complete, loading)
+
+
+def race_mark_read_error(s):
+    """An error response of a job whose step-1 read loads, in the cycle of its abort
+    mark, in the discard cycle after it and a cycle before the mark, and one that comes
+    while the discard waits behind that of a complete read."""
+    s.begin(epoch=13, iter_max=[1, 1, 10])
+    for name, tag, delta in (("a", 1, 0), ("b", 2, 1), ("c", 3, -1)):
+        response_meets_mark(s, name, tag, delta)
+        s.timeline_reset()
+    response_meets_discard(s, "d", tag=4, other=5)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
 def race_page_request(s):
     """A read counts as requested from the cycle after its request's handshake. A step-1
     page whose first beat the block takes in the handshake cycle is dropped and counted,
@@ -3392,7 +3584,9 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      race_irq_packet, race_live_release, flow_kestrel,
                                      race_abort_expiry, race_abort_expiry_near,
                                      race_queue_end, race_rsp_handshake,
-                                     race_input_error, race_page_request)}
+                                     race_input_error, race_input_error_kinds,
+                                     race_abort_input_error, race_mark_read_error,
+                                     race_page_request)}
 
 
 def main():

@@ -1,9 +1,12 @@
-"""Abort marks on a job whose read loads, against the job's timer expiry."""
+"""Abort marks on a job whose read loads, against the job's timer expiry, error
+responses and input errors."""
 
 import pytest
 
+from check_flow import check_event_aims
 from vy_model import schedule
-from vy_model.jobflow import ABORTED, NEVER, OUTCOME_NAMES, TIMEOUT, FlowModel
+from vy_model.jobflow import (ABORTED, INPUT_ERROR, NEVER, OUTCOME_NAMES, READ_ERROR, TIMEOUT,
+                              FlowModel)
 from vy_model.profiles import load
 from vy_model.regmap import REG
 
@@ -147,24 +150,171 @@ def test_expiry_while_the_discard_waits_its_turn():
     assert outcome_at(model, 1) == (ABORTED, (mark + 2, mark + 2))
 
 
-def test_read_timer_expiry_while_the_discard_waits_its_turn():
-    # Tag 1 fails step 0 and its step-1 page is taken from C + 145 of tag 2's step-0
-    # read, which completes in C = 2072 and converts. WAIT_LIMIT ends tag 1's wait in
-    # C + 151, a cycle after an abort of every job marks both. Tag 2's complete read is
-    # discarded in C + 151 and tag 1's loading read in C + 152, so tag 1 is marked when
-    # it reaches its limit and takes no turn.
+def discard_turn_run(timer, response, outcome=ABORTED, end=None):
+    """Tag 1 fails step 0 and its step-1 page is taken from C + 145 of tag 2's step-0
+    read, which completes in C = 2072 and converts. An abort of every job marks both in
+    C + 150. Tag 2's complete read is discarded in C + 151 and tag 1's loading read in
+    C + 152. With timer, WAIT_LIMIT ends tag 1's wait in C + 151. Tag 1 gets a response
+    with the given error bit in response."""
     y = E0 + TIMING.latency(1) - 2
     mark = 2072 + 150
+    end = mark + 2 if end is None else end
     offsets = sum((v & 0xFF) << 8 * k for k, v in enumerate(OFFSETS["1"]))
     lines = page(0, E0 - 71, header(1, last_step=1)) + [f"Q {y + 3} 1 1 {EPOCH} {offsets:014x}"]
     lines += page(1, 2000, header(2)) + page(0, 2072 + 144, header(1, 1, 0, 1))
-    lines += abort_write(mark - 2, tag=None) + [f"A 2400 1 0 {EPOCH}"]
-    lines += status(mark + 1, 2, ABORTED, 0) + status(mark + 2, 1, ABORTED, 1)
+    lines += abort_write(mark - 2, tag=None) + [f"A {response[0]} 1 {response[1]} {EPOCH}"]
+    lines += status(mark + 1, 2, ABORTED, 0) + status(end, 1, outcome, 1)
     lines += timeouts_read(2500, 0) + ["END 2700"]
     jobs = [dict(tag=1, slot=0, last_step=1, decodes={"0": FAILED}),
             dict(tag=2, slot=0, last_step=0, decodes={"0": FAILED})]
-    model = judge(jobs, lines, wait_limit=mark + 1 - (y + 1))
+    limit = mark + 1 - (y + 1) if timer else 0
+    return judge(jobs, lines, wait_limit=limit), mark
+
+
+def test_read_timer_expiry_while_the_discard_waits_its_turn():
+    # WAIT_LIMIT ends tag 1's wait in C + 151, so tag 1 is marked when it reaches its
+    # limit and takes no turn
+    model, mark = discard_turn_run(True, (2400, 0))
     assert model.errors == []
     assert model.slots[(0, 1)] == NEVER
     assert outcome_at(model, 1) == (ABORTED, (mark + 1, mark + 1))
     assert outcome_at(model, 0) == (ABORTED, (mark + 2, mark + 2))
+
+
+def test_error_response_while_the_discard_waits_its_turn():
+    # An error response of tag 1 in C + 151, between its mark and its discard
+    model, mark = discard_turn_run(False, (2072 + 151, 1))
+    assert model.errors == []
+    assert outcome_at(model, 0) == (ABORTED, (mark + 2, mark + 2))
+    model, _ = discard_turn_run(False, (2072 + 151, 1), READ_ERROR, mark + 1)
+    assert any("allowed: ABORTED at step 1" in e for e in model.errors)
+
+
+# Error responses and input errors of a step-1 read of tag 3, whose pages the port
+# accepts back to back from 3000, so that the block takes page k from 3001 + 72k
+
+def step1_meet(pages, mark, responses, outcome, end, rsp_late=0):
+    """Tag 3 fails one step-0 iteration and requests step 1. pages holds (first,
+    strobe, beats, change) of the step-1 pages, with the port cycle of the first
+    changed beat or None, responses the cycles of error responses. The abort mark is
+    set in mark, and the status beat follows from the job's end."""
+    y = E0 + TIMING.latency(1) - 2
+    offsets = sum((v & 0xFF) << 8 * k for k, v in enumerate(OFFSETS["1"]))
+    lines = page(0, E0 - 71, header(3, last_step=1)) + [f"Q {y + 3} 3 1 {EPOCH} {offsets:014x}"]
+    for first, strobe, beats, change in pages:
+        hdr = header(3, 1, strobe, 1)
+        lines += page(0, first, hdr, beats)
+        if change is not None:
+            lines.insert(-1, f"IH {change} {hdr ^ 1 << 10:05x} {change - first}")
+    lines += abort_write(mark - 2)
+    lines += [f"A {cycle} 3 1 {EPOCH}" for cycle in responses]
+    lines += status(end, 3, outcome, 1)
+    lines += [f"AR 3400 {REG['REG_CNT_RSP_LATE']:04x}", f"RD 3402 {rsp_late:08x} 0", "END 3600"]
+    jobs = [dict(tag=3, slot=0, last_step=1, decodes={"0": FAILED})]
+    return judge(jobs, lines)
+
+
+def judged_both_ways(run, outcome, end, other, other_end):
+    """The model allows the outcome at its end, and fails the other one at its own end."""
+    model = run(outcome, end)
+    assert model.errors == []
+    assert outcome_at(model) == (outcome, (end, end))
+    errors = run(other, other_end).errors
+    assert any(f"allowed: {OUTCOME_NAMES[outcome]} at step 1" in e for e in errors)
+    return model
+
+
+WHOLE = [(3000, 0, 72, None), (3072, 1, 72, None), (3144, 2, 72, None)]
+
+
+@pytest.mark.parametrize("delta", [-1, 0, 1, 2])
+def test_error_response_from_the_mark_of_a_loading_read(delta):
+    # The mark falls in 3100, while strobe 1 loads, and the read is discarded in 3101.
+    # An error response in the mark cycle or the discard cycle leaves the job ABORTED
+    # at the discard and is counted nowhere. One a cycle before the mark ends the job
+    # READ_ERROR there.
+    mark, cycle = 3100, 3100 + delta
+    if delta < 0:
+        outcome, end, other, other_end = READ_ERROR, cycle, ABORTED, mark + 1
+    else:
+        outcome, end, other, other_end = ABORTED, mark + 1, READ_ERROR, min(cycle, mark + 1)
+    model = judged_both_ways(lambda o, e: step1_meet(WHOLE, mark, [cycle], o, e),
+                             outcome, end, other, other_end)
+    assert model.counters["rsp_late"].events == []
+
+
+# Input errors that the block takes in 3113: TLAST of a 41-beat strobe 1, the changed
+# beat 41 of strobe 1, and the first beat of strobe 2 in the place of strobe 1 after a
+# 41-beat gap
+SHOWN = 3113
+BROKEN = {
+    "short": [(3000, 0, 72, None), (3072, 1, 41, None)],
+    "header": [(3000, 0, 72, None), (3072, 1, 72, 3112)],
+    "strobe": [(3000, 0, 72, None), (3112, 2, 72, None)],
+}
+
+
+@pytest.mark.parametrize("kind", sorted(BROKEN))
+@pytest.mark.parametrize("delta", [-1, 0, 1])
+def test_input_error_in_the_mark_cycle_of_a_loading_read(kind, delta):
+    # A mark up to the error cycle ends the job ABORTED at the discard in the cycle
+    # after the mark, and a mark one cycle after it finds the job ended INPUT_ERROR
+    mark = SHOWN + delta
+    if delta <= 0:
+        outcome, end, other, other_end = ABORTED, mark + 1, INPUT_ERROR, SHOWN
+    else:
+        outcome, end, other, other_end = INPUT_ERROR, SHOWN, ABORTED, mark + 1
+    model = judged_both_ways(lambda o, e: step1_meet(BROKEN[kind], mark, [], o, e),
+                             outcome, end, other, other_end)
+
+    # Strobe 0 loads whole, and strobe 1 up to the beat that shows the error, or up to
+    # the discard
+    pages = model.jobs[0].pages[1]
+    assert model.loads[(0, id(pages[0]))] == (3001, 3072)
+    if kind == "strobe":
+        assert (0, id(pages[1])) not in model.loads
+    else:
+        assert model.loads[(0, id(pages[1]))] == (3074, min(SHOWN, end))
+
+
+@pytest.mark.parametrize("delta", [-1, 0, 1])
+def test_strobe_out_of_order_on_the_first_page_in_the_mark_cycle(delta):
+    # Strobe 1 in the place of strobe 0 loads nothing, so the job still waits for its
+    # read when the block takes that beat in 3001. A mark in that cycle ends the job
+    # ABORTED at once, as an abort goes ahead of an input error in one cycle.
+    mark = 3001 + delta
+    pages = [(3000, 1, 72, None)]
+    if delta <= 0:
+        outcome, end, other, other_end = ABORTED, mark, INPUT_ERROR, 3001
+    else:
+        outcome, end, other, other_end = INPUT_ERROR, 3001, ABORTED, mark
+    model = judged_both_ways(lambda o, e: step1_meet(pages, mark, [], o, e),
+                             outcome, end, other, other_end)
+    # The page belongs to the read when its first beat comes no later than the mark
+    assert model.counters["page_drop"].events == ([(3001, 3001)] if delta < 0 else [])
+
+
+@pytest.mark.parametrize("delta", [-1, 0, 1])
+def test_event_aim_fails_a_mark_off_its_cycle(delta):
+    # The aim of race_abort_input_error, met only by the mark in the error cycle
+    mark = SHOWN + delta
+    outcome, end = (INPUT_ERROR, SHOWN) if delta > 0 else (ABORTED, mark + 1)
+    model = step1_meet(BROKEN["header"], mark, [], outcome, end)
+    assert model.errors == []
+    aim = dict(job=0, step=1, event="mark", base="input_error", delta=0, loading=True, end=1)
+    proof = check_event_aims(model, [aim])
+    assert (proof != []) == (delta == 0)
+    assert (model.errors == []) == (delta == 0)
+
+
+def test_event_aim_fails_a_read_that_does_not_load_or_ends_elsewhere():
+    model = step1_meet(BROKEN["header"], SHOWN, [], ABORTED, SHOWN + 1)
+    aim = dict(job=0, step=1, event="mark", base="input_error", delta=0)
+    assert check_event_aims(model, [dict(aim, loading=False)]) == []
+    assert any("not loading then" in e for e in model.errors)
+    model.errors = []
+    assert check_event_aims(model, [dict(aim, end=0)]) == []
+    assert any("the end +0 cycles from the input_error" in e for e in model.errors)
+    model.errors = []
+    assert check_event_aims(model, [dict(aim, event="response")]) == []
+    assert any("needs a response" in e for e in model.errors)

@@ -696,14 +696,15 @@ class FlowModel:
 
     def broken_read(self, job, error):
         """A step-0 page whose job ends INPUT_ERROR in cycle error, unless an abort
-        discards the loading read or its WAIT_LIMIT expires first. In one cycle they
-        rank as for a read that waits: abort, input error, timer. A mark in the creation
-        cycle leaves a job that ends there its outcome."""
+        discards the loading read or its WAIT_LIMIT expires first. A mark set up to the
+        error cycle holds the error off, and the job ends ABORTED at the discard. A job
+        that ends in its creation cycle keeps its outcome."""
         loading = job.created
         held = [(mark, self.discard(job, 0, mark, "loading", loading))
-                for mark in self.marks_for(job, job.created) if mark < error]
+                for mark in self.marks_for(job, job.created) if mark <= error and error > loading]
         events = [(gone, 0, ABORTED) for _, gone in held]
-        events.append((error, 1, INPUT_ERROR))
+        if not held_off(error, held):
+            events.append((error, 1, INPUT_ERROR))
         reached = self.wait_expiry(job.created + 1)
         if reached < NEVER:
             # A marked job takes no turn after its mark cycle
@@ -713,7 +714,7 @@ class FlowModel:
                 events.append((expiry, 2, TIMEOUT))
         ended, _, outcome = min(events)
         self.end_job(job, outcome, 0, ended)
-        job.load_ends[0] = ended
+        job.load_ends[0] = min(ended, error)
 
     def era_state(self, era):
         if era not in self.core_free:
@@ -935,9 +936,10 @@ class FlowModel:
 
         # Events that end the wait, as (cycle, rank, outcome). In one cycle an abort goes
         # first, then an input error, then an error response, then a timer, and a read
-        # that completes in a cycle wins over all of them.
+        # that completes in a cycle wins over all of them. The read loads from its first
+        # beat, unless that beat shows an input error.
         events, held = [], []
-        loading = pages[0].taken_first if pages else NEVER
+        loading = pages[0].taken_first if pages and pages[0].error != pages[0].taken_first else NEVER
         for mark in self.marks_for(job, queued + 1):
             # A loading read ends once the input has discarded it
             if loading <= mark < complete:
@@ -961,9 +963,11 @@ class FlowModel:
             live_until = min([cycle for cycle, _, _ in events] + [mark for mark, _ in held] +
                              [complete, era_end - 1])
             expiry = self.expiry_at(job, step, min(reached), live_until)
-            if not held_off(expiry, held):
-                events.append((expiry, 3, TIMEOUT))
-        events = sorted(ev for ev in events if ev[0] < min(complete, era_end))
+            events.append((expiry, 3, TIMEOUT))
+
+        # From its mark to its discard a loading read ends ABORTED, whatever else meets it
+        events = sorted(ev for ev in events if ev[0] < min(complete, era_end)
+                        and (ev[2] == ABORTED or not held_off(ev[0], held)))
         if not events and complete == NEVER:
             if era_end == NEVER:
                 self.error(f"job {job.plan} (tag {job.tag}): waits for its step-{step} read, which never "
@@ -974,12 +978,14 @@ class FlowModel:
             self.late_responses(job, step, complete)
             return complete
 
+        # The first beat of another read stalls the input while the read is incomplete,
+        # also when an abort mark holds the input error off
         ended, _, outcome = events[0]
-        if outcome == INPUT_ERROR and ended == intrusion:
-            self.intrusions.append(ended)
+        if intrusion <= ended and (outcome == INPUT_ERROR or held_off(intrusion, held)):
+            self.intrusions.append(intrusion)
         job.allowed = [(outcome, step, None)]
         job.end_window = span(ended)
-        job.load_ends[step] = ended
+        job.load_ends[step] = min(ended, broken)
         drop_after = ended if outcome != ABORTED else max(m for m in self.marks_for(job, queued + 1)
                                                           if m <= ended)
         for page in pages[:count]:
@@ -1707,10 +1713,10 @@ class FlowModel:
                                f"was taken at cycle {cycle}")
 
 
-def held_off(expiry, held):
-    """Whether a timer expiry falls from an abort mark on a loading read up to its
-    discard, given the (mark, discard) pairs. Such a job ends ABORTED at the discard."""
-    return any(mark <= expiry <= gone for mark, gone in held)
+def held_off(cycle, held):
+    """Whether an event falls from an abort mark on a loading read up to its discard,
+    given the (mark, discard) pairs. Such a job ends ABORTED at the discard."""
+    return any(mark <= cycle <= gone for mark, gone in held)
 
 
 def busy_spans(spans):

@@ -159,7 +159,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | jobs live at once | 32 | 32 (`flow_grosbeak`) | `make test` |
 | profiles loaded at run time | up to 4 | 4, in the job-flow cases | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2, 2,000 codewords per point | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
-| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 623 of 623: 456 model tests (315 of the decoder's model, 141 of the tracker's), 18 check-node tests, 115 top-level cases and 34 tracker cases, with no known failure | `make test` |
+| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 646 of 648: 478 model tests (337 of the decoder's model, 141 of the tracker's), 18 check-node tests, 118 top-level cases and 34 tracker cases, with 2 known failures of the top-level cases (`race_abort_input_error`, `race_mark_read_error`, see the known issues) | `make test` |
 | reset in mid-traffic, and an access on every port in the first cycle after it | pass | pass (`jobs_reset`, `flow_linnet`) | `make test` |
 | Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 24 `lint_off` lines in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
 | unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
@@ -430,19 +430,28 @@ the fitted valley that replaced it (see the known issues).
   turn of the timers. No case moves the discard past the cycle after the mark, as a
   complete read discarded first would, and no case has another job expire in a cycle
   whose turn a marked job would have taken.
-- The Interface document gives no rule for an error response or an input error of a
-  job whose read is loading, in the cycles from its abort mark up to the discard. It
-  gives ABORTED for an error response in the mark cycle of a job that waits for its
-  read, and for a timer expiry of a loading read, but a loading read is not one that
-  waits in its Abort paragraph. The job-flow model ends such a job in the cycle of the
-  error, READ_ERROR or INPUT_ERROR, ahead of the discard, because that is where the
-  document places each end, and no case aims at these cycles.
-- The Interface document does not rank an abort against an input error of the same job
-  in one cycle (a page of the wrong length, a strobe out of order or a header change).
-  The job-flow model takes the abort first, and no case makes them meet.
-  `race_input_error` aims an input error at an error response and at a timer expiry,
-  but only TLAST of a short page and the first beat of another read's page, not a
-  strobe out of order or a header change.
+- The RTL ends a job whose read loads READ_ERROR or INPUT_ERROR in the cycle of the
+  error when an error response or an input error meets its abort mark, where the
+  Interface document ends it ABORTED at the discard (Abort, Simultaneous requests).
+  `race_abort_input_error` fails on its marks set in the cycle of a short page's
+  TLAST, a header change and a strobe out of order, and on a mark in the cycle of a
+  first page that starts with a strobe out of order, where the waiting job must end
+  ABORTED at once. `race_mark_read_error` fails on an error response in the mark cycle
+  and on one in M + 1 while the discard waits behind that of a complete read. Both
+  cases are listed in `KNOWN_FAIL` of `dv/run_tests.py`. An error response in the
+  discard cycle and a timer expiry from the mark on (`race_abort_expiry`) end the job
+  ABORTED on the RTL.
+- No case puts an input error between an abort mark and the discard. Only the first
+  beat of another read's page can show one there, because the input stalls in the
+  discard cycle, and the job-flow model then ends the job ABORTED at the discard and
+  keeps the input stall of the cycle in which that beat waits. No case aims a mark at
+  a step-1 page of a single beat either, whose TLAST shows a wrong length on its first
+  beat and leaves the job waiting, like a first page out of order.
+- `race_input_error` and `race_input_error_kinds` make an input error meet an error
+  response and a timer expiry of its job in one cycle, for TLAST of a short page, the
+  first beat of another read's page, a strobe out of order and a header change. Only
+  the first two are also run with the response one cycle earlier and the expiry one
+  cycle later.
 - Each rule where a request or a page meets a request handshake or the queuing cycle
   is aimed at in one way only. `race_queue_end` ends the job in its queuing cycle Q by
   an abort mark at the closing response, never by a timer expiry or with Q set by a
@@ -507,7 +516,7 @@ the fitted valley that replaced it (see the known issues).
   the other read-write registers. Their read-back races are checked only by the
   scripts at their aimed reads (`race_axil` for `READ_TIMEOUT`).
 - The exact cycles of status-only beats and read requests are checked on every beat
-  and request of the `flow_*` cases and of all 55 `jobs_*` and `race_*` cases, which
+  and request of the `flow_*` cases and of all 58 `jobs_*` and `race_*` cases, which
   leave a port trace for the job-flow checker. `race_axil` and `race_commit_read` have
   no job, so there the checker judges the register accesses alone.
   `doc/verification.rst` lists them.
