@@ -624,8 +624,9 @@ moved a cycle later by a complete read that is discarded first. They put an erro
 response a cycle before the mark, in it and in the discard cycle, and in the cycle
 between a mark and a discard that waits behind a complete read. They put a short page,
 a header change and a strobe out of order a cycle before, in and after the mark cycle
-of a loading step-1 read, and a strobe out of order on the first page, which leaves the
-job waiting, next to the mark. They check the outcome, its cycle and the counters, that
+of a loading step-1 read, a strobe out of order on the first page, which leaves the
+job waiting, next to the mark, and the first beat of another read's page waiting in the
+mark cycle, which stays an input stall. They check the outcome, its cycle and the counters, that
 the other outcome fails, and that an event aim fails a mark one cycle off. The tests of
 ``test_flow_timing.py`` work through the examples of
 the Interface document for both rules and move E and Q, the port's ready, the number of

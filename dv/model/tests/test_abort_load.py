@@ -193,11 +193,12 @@ def test_error_response_while_the_discard_waits_its_turn():
 # Error responses and input errors of a step-1 read of tag 3, whose pages the port
 # accepts back to back from 3000, so that the block takes page k from 3001 + 72k
 
-def step1_meet(pages, mark, responses, outcome, end, rsp_late=0):
+def step1_meet(pages, mark, responses, outcome, end, rsp_late=0, extra=()):
     """Tag 3 fails one step-0 iteration and requests step 1. pages holds (first,
     strobe, beats, change) of the step-1 pages, with the port cycle of the first
     changed beat or None, responses the cycles of error responses. The abort mark is
-    set in mark, and the status beat follows from the job's end."""
+    set in mark, and the status beat follows from the job's end. extra holds further
+    trace lines."""
     y = E0 + TIMING.latency(1) - 2
     offsets = sum((v & 0xFF) << 8 * k for k, v in enumerate(OFFSETS["1"]))
     lines = page(0, E0 - 71, header(3, last_step=1)) + [f"Q {y + 3} 3 1 {EPOCH} {offsets:014x}"]
@@ -206,7 +207,7 @@ def step1_meet(pages, mark, responses, outcome, end, rsp_late=0):
         lines += page(0, first, hdr, beats)
         if change is not None:
             lines.insert(-1, f"IH {change} {hdr ^ 1 << 10:05x} {change - first}")
-    lines += abort_write(mark - 2)
+    lines += [*extra, *abort_write(mark - 2)]
     lines += [f"A {cycle} 3 1 {EPOCH}" for cycle in responses]
     lines += status(end, 3, outcome, 1)
     lines += [f"AR 3400 {REG['REG_CNT_RSP_LATE']:04x}", f"RD 3402 {rsp_late:08x} 0", "END 3600"]
@@ -318,3 +319,19 @@ def test_event_aim_fails_a_read_that_does_not_load_or_ends_elsewhere():
     model.errors = []
     assert check_event_aims(model, [dict(aim, event="response")]) == []
     assert any("needs a response" in e for e in model.errors)
+
+
+@pytest.mark.parametrize("delta", [0, 1])
+def test_page_of_another_read_in_the_mark_cycle(delta):
+    # The read stops after strobe 0, and the first beat of a stray step-2 page of tag 7,
+    # accepted in 3100, waits in the input register in 3101. A mark there ends tag 3
+    # ABORTED at the discard, and that cycle stays an input stall. A mark a cycle later
+    # finds the job ended INPUT_ERROR.
+    mark = 3101 + delta
+    stray = header(7, 2, 0, 2)
+    extra = [f"IB 3100 {stray:05x}", f"IE 3171 {stray:05x} 72"]
+    outcome, end = (ABORTED, mark + 1) if delta == 0 else (INPUT_ERROR, 3101)
+    model = step1_meet([(3000, 0, 72, None)], mark, [], outcome, end, extra=extra)
+    assert model.errors == []
+    assert outcome_at(model) == (outcome, (end, end))
+    assert model.intrusions == [3101]

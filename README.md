@@ -159,7 +159,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | jobs live at once | 32 | 32 (`flow_grosbeak`) | `make test` |
 | profiles loaded at run time | up to 4 | 4, in the job-flow cases | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2, 2,000 codewords per point | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
-| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 646 of 648: 478 model tests (337 of the decoder's model, 141 of the tracker's), 18 check-node tests, 118 top-level cases and 34 tracker cases, with 2 known failures of the top-level cases (`race_abort_input_error`, `race_mark_read_error`, see the known issues) | `make test` |
+| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 648 of 650: 480 model tests (339 of the decoder's model, 141 of the tracker's), 18 check-node tests, 118 top-level cases and 34 tracker cases, with 2 known failures of the top-level cases (`race_abort_input_error`, `race_mark_read_error`, see the known issues) | `make test` |
 | reset in mid-traffic, and an access on every port in the first cycle after it | pass | pass (`jobs_reset`, `flow_linnet`) | `make test` |
 | Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 24 `lint_off` lines in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
 | unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
