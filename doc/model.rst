@@ -612,7 +612,11 @@ one created in a + 3. The tests of ``test_abort_load.py`` set an abort mark one 
 before, in and one cycle after the timer expiry of a loading read, for a step-1 read
 timer, a step-0 wait limit and a step-0 page one beat short, and once with the discard
 moved a cycle later by a complete read that is discarded first. They check the
-outcome, its cycle and ``CNT_TIMEOUT``, and that the other outcome fails. The tests of
+outcome, its cycle and ``CNT_TIMEOUT``, and that the other outcome fails. Another puts
+a loading job and a waiting job of a higher tag at the same wait limit, with the
+loading job marked one cycle before it is reached or in that cycle. The waiting job
+must expire in the turn the marked job gives up, or one cycle later, and a
+``CNT_TIMEOUT`` read in that cycle that sees the other count fails. The tests of
 ``test_flow_timing.py`` work through the examples of
 the Interface document for both rules and move E and Q, the port's ready, the number of
 jobs that end together, a decode packet that meets a status-only beat and a cancelled

@@ -168,3 +168,48 @@ def test_read_timer_expiry_while_the_discard_waits_its_turn():
     assert model.slots[(0, 1)] == NEVER
     assert outcome_at(model, 1) == (ABORTED, (mark + 1, mark + 1))
     assert outcome_at(model, 0) == (ABORTED, (mark + 2, mark + 2))
+
+
+def turn_run(delta, seen):
+    """Tag 9 fails step 0 in Y and waits for its step-1 read, and tag 1 is created in Y
+    by a step-0 page. WAIT_LIMIT is written to 30 in between, so both reach it in
+    X = Y + 31 while tag 1 loads. An abort of tag 1 marks it in X + delta, and a
+    CNT_TIMEOUT read accepted in X sees seen expiries."""
+    limit = 30
+    y = E0 + TIMING.latency(1) - 2
+    reached = y + limit + 1
+    mark = reached + delta
+    ended = mark + 1
+    wait = REG["REG_WAIT_LIMIT"]
+    offsets = sum((v & 0xFF) << 8 * k for k, v in enumerate(OFFSETS["1"]))
+    lines = page(0, E0 - 71, header(9, last_step=1))
+    lines += [f"AW {E0 + 100} {wait:04x}", f"WD {E0 + 100} {limit:08x}", f"B {E0 + 102} 0",
+              f"Q {y + 3} 9 1 {EPOCH} {offsets:014x}"]
+    lines += page(1, y - 1, header(1)) + abort_write(mark - 2, tag=1)
+    lines += timeouts_read(reached, seen)
+    # Jobs that end in one cycle leave lowest tag first
+    lines += status(ended, 1, ABORTED, 0)
+    presented = ended + PRESENTED + 1
+    lines += [f"OV {presented}", f"OS {presented} {9 | TIMEOUT << 8 | 1 << 12:032x}"]
+    lines += [f"A {presented + 50} 9 0 {EPOCH}", f"END {presented + 300}"]
+    jobs = [dict(tag=9, slot=0, last_step=1, decodes={"0": FAILED}),
+            dict(tag=1, slot=0, last_step=0, decodes={"0": FAILED})]
+    return judge(jobs, lines), reached
+
+
+@pytest.mark.parametrize("delta", [-1, 0])
+def test_marked_loading_job_gives_its_turn_away(delta):
+    # Marked in X - 1, tag 1 takes no turn in X, and tag 9 expires there although its
+    # tag is higher. Marked in X, tag 1 takes the turn of X and tag 9 expires in X + 1.
+    # Both end in the cycle of tag 1's discard.
+    model, reached = turn_run(delta, seen=int(delta < 0))
+    assert model.errors == []
+    expiry = reached + 1 + delta
+    assert model.slots[(0, 1)] == expiry
+    assert outcome_at(model, 0) == (TIMEOUT, (expiry, expiry))
+    assert outcome_at(model, 1) == (ABORTED, (expiry, expiry))
+
+    # The port shows the turn only through the counter: the beat of tag 9 follows the
+    # one of tag 1 in the same cycle whether tag 9 expires with it or one cycle later
+    errors = turn_run(delta, seen=int(delta >= 0))[0].errors
+    assert any(e.startswith("CNT_TIMEOUT reads") for e in errors)
