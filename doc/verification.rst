@@ -182,8 +182,8 @@ Test plan
 
 The cases live in ``dv/tests/cases`` as JSON files with readable seed names. Cases
 built by ``dv/model/gen_vectors.py`` stream codewords through the block, and the
-``jobs_*`` and ``race_*`` cases and ``flow_kestrel`` are built by
-``dv/model/gen_jobs.py`` as scripts of register accesses, pages, responses and resets with exact expected outcomes. Every case runs on
+``jobs_*`` and ``race_*`` cases, the two ``same_end_abort_*`` cases and
+``flow_kestrel`` are built by ``dv/model/gen_jobs.py`` as scripts of register accesses, pages, responses and resets with exact expected outcomes. Every case runs on
 the same testbench binary.
 
 ==========================  ============================================================
@@ -465,6 +465,53 @@ case                        purpose
                             handshake cycle of its request: dropped and counted, and
                             the job is aborted while it waits. Taken one cycle later,
                             the page starts the read, which decodes
+``race_queue_timer``        ``race_queue_end`` with ``WAIT_LIMIT`` in place of the
+                            abort: tag 4 reaches the limit in the end decision Y of
+                            tag 6, in which the response that closes its tag's
+                            previous request comes, so it queues nothing and tag 6 is
+                            presented in Y + 3. Tag 8 reaches it in Y + 1, its
+                            request is dropped at the head in Y + 2 and tag 10 is
+                            presented in Y + 4. The status beat of the expired job
+                            is checked in E + 5
+``race_queue_cancel``       Q set by a cancelled request. With the request port held,
+                            tag 3's first job is aborted while its request waits
+                            behind tag 2, and the port is ready again in Y - 1 for
+                            the end decision Y of tag 5, so the cancelled request
+                            leaves the head in Y, the Q of tag 3's next job. With
+                            that job's mark in Y it queues nothing and tag 5 is
+                            presented in Y + 3, and with the mark in Y + 1 (tags 13
+                            and 15) in Y + 4
+``race_rsp_good``           a good response of tag 4 in the handshake cycle of its
+                            request: dropped and counted, the read still arrives and
+                            decodes, and the tag's next request waits for a second
+                            response and is presented three cycles after it. One
+                            cycle after the handshake, the response of tag 5 closes
+                            its request, and the tag's next request leaves in Y + 3
+``race_page_early``         the first beat of a step-1 page taken two cycles and one
+                            cycle before the handshake of its request: dropped and
+                            counted, and the whole read sent after the handshake,
+                            strobe 0 again first, decodes
+``race_abort_turn``         an abort of every job that meets a converting read and a
+                            loading one that reaches ``WAIT_LIMIT`` in the mark cycle
+                            M, in M + 1 and in M + 2: the complete read is discarded
+                            in M + 1 and the loading one in M + 2, where its job ends
+                            ABORTED, and ``CNT_TIMEOUT`` is unchanged. Then a loading
+                            job (tag 1) and a waiting job (tag 9) that both reach
+                            ``WAIT_LIMIT`` in X, with tag 1 marked in X - 1: tag 1
+                            takes no turn, so tag 9 expires in X, the cycle of tag
+                            1's discard, and a ``CNT_TIMEOUT`` read accepted in X sees
+                            it. With the mark in X, tag 1 takes the turn and tag 9
+                            expires in X + 1, again with tag 1's discard
+``same_end_abort_decode``   a decode of tag 12 stopped at Y_1 by an abort, an error
+                            response of the waiting tag 3 in Y_1 and TLAST of a
+                            40-beat step-0 page of tag 25 taken in Y_1: ABORTED,
+                            READ_ERROR and INPUT_ERROR in one cycle
+``same_end_abort_queued``   the page of tag 13 that waits for the core, marked 30
+                            cycles before the end decision of the decode ahead of it
+                            and discarded in M + 1, where the waiting tag 2 reaches
+                            ``WAIT_LIMIT`` and a step-0 page of tag 29 naming the
+                            empty slot 3 is taken: ABORTED, TIMEOUT and BAD_PROFILE
+                            in one cycle
 ``flow_kestrel``            profile writes of slot 1 aimed at the status handshake H of
                             a job on slot 1 and at a commit of slot 1: ``PROF_ROWS`` and
                             ``PROF_ENTRY`` executed in H get SLVERR and in H + 1 get
@@ -482,6 +529,15 @@ simulated in 26 to 43 s. The directed cases ``jobs_disable_busy``, ``jobs_epoch`
 and the vector cases ``itermax0_steps`` and ``special_stop_worn`` took 2 to 11 s, and
 the generators of all of them 21 to 44 s. These times were taken before the cases were
 merged with ``jobs_disable`` and ``race_abort_start``.
+
+The seven cases from ``race_queue_timer`` to ``same_end_abort_queued`` in the table
+took 83 s of CPU together, measured one at a time with ``/usr/bin/time`` at a load of
+about 20: 5.1 to 7.6 s to generate, 1.2 to 2.9 s to simulate and 3.2 to 4.8 s to check
+each. Each of them fails when its aimed stimulus is moved by one cycle. The ``CYCLE``
+lines of the script catch the moved response, page or request port of the first four,
+``race_abort_turn`` fails on its ``CNT_TIMEOUT`` read and in the checker's
+``mark_aims`` and ``same_end``, and the two ``same_end_abort_*`` cases fail in the
+checker's ``same_end``.
 
 ``all_tags`` does not hold all 32 jobs live at once, because the channel model serves
 a requested read within a few cycles, but ``flow_grosbeak`` does (see below).
@@ -875,6 +931,19 @@ testbench's choices on the named seeds, so a change to either can move an end, a
 the case then fails rather than passing without its coincidence. The checker's report
 gives the model's end of every named job, from which the cycles can be set again.
 
+The nine cases end ABORTED only on jobs that wait for their reads. Two directed scripts
+of ``gen_jobs.py`` aim at the other ends of an abort, and name their jobs in
+``same_end`` in the same way. In ``same_end_abort_decode`` an abort stops a decode at
+Y_1 (E = 2,311 of the RTL run), where an error response ends a waiting job READ_ERROR
+and the block takes TLAST of a 40-beat step-0 page, which ends its job INPUT_ERROR. In
+``same_end_abort_queued`` a page that waits for the core is discarded in M + 1
+(E = 1,999), where a waiting job reaches ``WAIT_LIMIT`` and a page naming the empty
+slot 3 creates a BAD_PROFILE job, while the decode ahead of the page ends 29 cycles
+later with its full packet. The last two runs of ``race_abort_turn`` end a discarded
+loading read together with a ``WAIT_LIMIT`` expiry. The cycle in which the input
+discards a read is an input stall, so no input error or job creation can meet such a
+discard.
+
 In ``flow_merlin`` tag 0 has a request held at the port when an abort-all ends its
 job, and the tag takes a new job before the old request leaves and is answered. The
 block drops the pages of that answer and holds the new job's request until the old one
@@ -974,8 +1043,8 @@ follows them as the Interface document gives them:
   reset before the expiry removes it, and an abort of such a job fails the check
   because the model does not follow it (``race_counter``, ``race_counter_wait``).
 
-All 56 script cases are checked this way, ``flow_kestrel`` and every ``jobs_*`` and
-``race_*`` case. ``race_axil`` and ``race_commit_read`` have no job and no page, so
+All 63 script cases are checked this way, ``flow_kestrel`` and every ``jobs_*``,
+``race_*`` and ``same_end_abort_*`` case. ``race_axil`` and ``race_commit_read`` have no job and no page, so
 there the checker judges the register accesses alone: the response cycles, the held
 entry writes, the table values read back and the commit bits of ``IRQ_STATUS``.
 

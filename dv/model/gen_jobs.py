@@ -129,6 +129,7 @@ class Script:
         self.configured = None
         self.write_aims = []
         self.mark_aims = []
+        self.same_end = []
 
     # Codewords
 
@@ -229,9 +230,9 @@ class Script:
             self.plan_read(labels, word, tag, step, profile, last_step)
         return name
 
-    def raw_page(self, name, word, hdr, beats=BEATS, change=None, last=True):
+    def raw_page(self, name, word, hdr, beats=BEATS, change=None, last=True, lead=()):
         pages, _ = self.strobes(word, 0)
-        fields = ["PAGE", self.label(name), f"{hdr:05x}", self.page(pages[0]), beats]
+        fields = [*lead, "PAGE", self.label(name), f"{hdr:05x}", self.page(pages[0]), beats]
         if change:
             fields += [change[0], f"{change[1]:05x}"]
         if not last:
@@ -382,6 +383,8 @@ class Script:
         aims = {"write_aims": self.write_aims} if self.write_aims else {}
         if self.mark_aims:
             aims["mark_aims"] = self.mark_aims
+        if self.same_end:
+            aims["same_end"] = self.same_end
         return dict(name=self.name, **self.configured, jobs=jobs, page_jobs=self.page_jobs, **aims)
 
     def decisions(self):
@@ -2824,6 +2827,187 @@ def race_abort_expiry_near(s):
     s.check_counters()
 
 
+# The abort of every job in race_abort_turn falls this many cycles after the creation of
+# the loading job
+TURN_MARK = 5
+
+
+def discard_turn_run(s, name, delta):
+    """Tag 2's read is complete and converts while tag 1's step-0 page loads, created
+    C + 144 after the first read completes. An abort of every job marks both in M, five
+    cycles after the creation, and tag 1 reaches WAIT_LIMIT in M - delta. The input
+    discards the complete read in M + 1 and the loading one in M + 2, so input ready
+    rises in M + 3 and the status beat of tag 1 is presented in M + 7."""
+    first = s.send_read(f"{name}0", s.word(GOOD_SNR), tag=2, step=0)
+    s.send_read(f"{name}1", s.word(GOOD_SNR), tag=1, step=0, lead=("&",))
+    s.mark_aims.append(dict(job=len(s.plan) - 1, step=0, delta=delta))
+
+    # Written once the first read is complete, so that only tag 1 meets the limit
+    s.write(REG["REG_WAIT_LIMIT"], TURN_MARK - 1 - delta)
+    mark = NEXT_READ + TURN_MARK
+    abort_aimed(s, first, mark)
+    s.add("JOIN")
+    s.add("CYCLE", "tready", first, mark + 3)
+    s.dropped(first, first, mark + 1)
+    complete = s.expect(2, ABORTED, step=0)
+    loading = s.expect(1, ABORTED, step=0)
+    s.packets_seen(limit=400)
+    s.add("CYCLE", "status", first, mark + 2 + STATUS_ONLY)
+    s.add("ORDER", complete, loading)
+    s.write(REG["REG_WAIT_LIMIT"], 0)
+    s.check_counters()
+
+
+# WAIT_LIMIT of race_abort_turn, far below the 72 beats of a page
+TURN_LIMIT = 30
+
+
+def expiry_turn_run(s, name, delta):
+    """Tag 9 fails step 0 at Y and waits for a step-1 read that never comes, and tag 1
+    is created in Y by a step-0 page, so both reach WAIT_LIMIT in X = Y + WAIT_LIMIT + 1
+    while tag 1 still loads. An abort of tag 1 sets its mark in X + delta and the page
+    is discarded in the cycle after. Marked in X - 1, tag 1 takes no turn in X and tag
+    9 expires there. Marked in X, tag 1 takes the turn of X and tag 9 expires in X + 1.
+    Either way both jobs end in the cycle of the discard, and a CNT_TIMEOUT read accepted
+    in X sees tag 9 only in the first run."""
+    read = s.send_read(f"{name}0", s.bad(1), tag=9, step=0, last_step=1)
+    waiting = len(s.plan) - 1
+    s.decoded(read, 1)
+    s.write(REG["REG_WAIT_LIMIT"], TURN_LIMIT)
+    y = s.decode_end(1)
+    s.add("AT", read, y - TAKE)
+    s.send_read(f"{name}1", s.word(GOOD_SNR), tag=1, step=0, lead=("&",))
+    loading = len(s.plan) - 1
+    s.mark_aims.append(dict(job=loading, step=0, delta=delta))
+    s.same_end.append([[loading, "ABORTED"], [waiting, "TIMEOUT"]])
+    reached = y + TURN_LIMIT + EXPIRY
+    mark = reached + delta
+    seen = s.counters["timeout"] + int(delta < 0)
+    s.add("AXIDELAY", 0)
+    s.add("AT", read, mark - ABORT_MARK)
+    s.write(REG["REG_ABORT"], field("ABORT_TAG", 1), lead=delayed(0))
+    s.read(REG_CNT["timeout"], seen, lead=delayed(reached - mark + ABORT_MARK))
+    s.add("JOIN")
+    aimed(s, read, mark - ABORT_MARK)
+    s.add("CYCLE", "ar", read, reached)
+    s.add("CYCLE", f"{name}1.first", read, y - TAKE)
+    s.add("AXIDELAY", AXI_DELAY)
+    s.request(9, 1)
+    low = s.expect(1, ABORTED, step=0)
+    high = s.expect(9, TIMEOUT, step=1)
+    s.counters["timeout"] += 1
+    s.packets_seen(limit=400)
+    s.add("ORDER", low, high)
+    s.write(REG["REG_WAIT_LIMIT"], 0)
+    s.response(9)
+    s.check_counters()
+
+
+def race_abort_turn(s):
+    """Timer turns of jobs marked for abort while their reads load. First an abort of
+    every job marks a loading job in the cycle in which it reaches WAIT_LIMIT, one
+    cycle before and two cycles before, while a complete read is discarded first: it
+    ends ABORTED at its discard two cycles after the mark. Then a marked loading job
+    and a waiting job with a higher tag reach WAIT_LIMIT together, and the waiting job
+    expires in the turn that the marked one does not take."""
+    s.begin(epoch=10, iter_max=[1, 1, 10])
+    for name, delta in (("a", 0), ("b", -1), ("c", -2)):
+        s.timeline_reset()
+        discard_turn_run(s, name, delta)
+    for name, delta in (("d", -1), ("e", 0)):
+        s.timeline_reset()
+        expiry_turn_run(s, name, delta)
+    s.add("NOREQ")
+    s.live_jobs(0)
+
+
+# The 40-beat step-0 page of same_end_abort_decode, which ends INPUT_ERROR at its TLAST
+SHORT_STEP0 = 40
+
+
+def same_end_abort_decode(s):
+    """An abort that stops a decode meets an error response and an input error. Tag 12
+    decodes with two iterations allowed and is marked 100 cycles before Y_1, so it ends
+    ABORTED at Y_1. In that cycle an error response ends the wait of tag 3 READ_ERROR,
+    and the block takes TLAST of a 40-beat step-0 page of tag 25, which ends it
+    INPUT_ERROR. The three status beats follow in tag order."""
+    s.begin(epoch=11, iter_max=[2, 1, 10])
+    waiting = s.send_read("w0", s.bad(2), tag=3, step=0, last_step=1)
+    s.decoded(waiting, 2)
+    s.request(3, 1)
+    jobs = [len(s.plan) - 1]
+
+    s.add("AT", waiting, s.decode_end(2) + 50)
+    read = s.send_read("d0", s.bad(2), tag=12, step=0)
+    jobs.append(len(s.plan) - 1)
+    s.decoded(read, 1)
+    y = s.decode_end(1)
+    abort_aimed(s, read, y - 100, tag=12)
+    s.add("AT", read, y - SHORT_STEP0)
+    s.raw_page("b0", s.word(GOOD_SNR), header(25, 0, epoch=s.epoch), beats=SHORT_STEP0,
+               lead=("&",))
+    jobs.append(len(s.plan) - 1)
+    s.add("AT", read, y)
+    s.response(3, error=1, name="w.rsp")
+    s.add("JOIN")
+    s.add("CYCLE", "rsp", read, y)
+    s.add("CYCLE", "b0", read, y - TAKE)
+    s.same_end.append([[jobs[0], "READ_ERROR"], [jobs[1], "ABORTED"], [jobs[2], "INPUT_ERROR"]])
+    packets = [s.expect(3, READ_ERROR, step=1), s.expect(12, ABORTED, step=0),
+               s.expect(25, INPUT_ERROR, step=0)]
+    s.packets_seen(limit=400)
+    s.add("ORDER", *packets)
+    s.add("CYCLE", "status", read, y + STATUS_ONLY + 2)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def same_end_abort_queued(s):
+    """An abort that discards a page waiting for the core meets a timer expiry and a
+    job creation on an invalid profile. Tag 20 decodes while the converted page of tag
+    13 waits for the core, and tag 13 is marked in M, 30 cycles before the end decision,
+    so its page is discarded in M + 1. Tag 2 waits for a step-1 read and reaches
+    WAIT_LIMIT in M + 1, and a step-0 page of tag 29 naming the empty slot 3 is taken in
+    M + 1. The three jobs end in M + 1, and tag 20 fails with its full packet."""
+    s.begin(epoch=12, iter_max=[1, 1, 10])
+    lead = s.decode_end(1) + 50
+    mark = s.decode_end(1) - QUEUED_ABORT_LEAD
+
+    # Tag 2 reaches the limit in M + 1, counted from the cycle after its end decision
+    limit = lead + BEATS - 1 + mark - s.decode_end(1)
+    s.write(REG["REG_WAIT_LIMIT"], limit)
+    waiting = s.failed_step0("w0", s.bad(1), tag=2)
+    jobs = [len(s.plan) - 1]
+    s.add("AT", waiting, lead)
+    busy = s.bad(1)
+    decoding = s.send_read("d0", busy, tag=20, step=0)
+    s.add("CYCLE", "d0.first", waiting, lead)
+    s.send_read("q0", s.word(GOOD_SNR), tag=13, step=0)
+    jobs.append(len(s.plan) - 1)
+    s.add("AT", decoding, mark - PAGE_LEAD)
+    s.add("MARK", s.label("q.mark"))
+    s.raw_page("b0", s.word(GOOD_SNR), header(29, 0, profile=3, epoch=s.epoch),
+               lead=delayed(PAGE_LEAD))
+    jobs.append(len(s.plan) - 1)
+    abort_aimed(s, "q.mark", PAGE_LEAD, tag=13)
+    s.add("JOIN")
+    s.add("CYCLE", "b0.first", decoding, mark)
+    s.same_end.append([[jobs[0], "TIMEOUT"], [jobs[1], "ABORTED"], [jobs[2], "BAD_PROFILE"]])
+    packets = [s.expect(2, TIMEOUT, step=1), s.expect(13, ABORTED, step=0),
+               s.expect(29, BAD_PROFILE, step=0, profile=3)]
+    s.counters["timeout"] += 1
+    s.dropped("q0", decoding, mark + 1)
+    s.decoded(decoding, 1, s.expect_decode(20, s.decode(busy, 0)))
+    s.packets_seen(limit=1000)
+    s.add("ORDER", *packets, len(s.packets) - 1)
+    s.write(REG["REG_WAIT_LIMIT"], 0)
+    s.response(2)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
 # Status beats held at the output and let through one at a time. OUT runs are started
 # this many cycles ahead of the aimed handshake, so that reads and checks can be aimed
 # at the cycles before it.
@@ -3197,6 +3381,118 @@ def race_queue_end(s):
     s.check_counters()
 
 
+def queue_timer_run(s, name, waiting, other, late):
+    """Tag waiting loses a step-1 read to WAIT_LIMIT, and its next job fails while that
+    request is still outstanding. The response that closes the request comes in the
+    end decision Y of a failed decode of tag other, a higher tag, and the next job
+    reaches WAIT_LIMIT late cycles after Y. Its status beat pins the expiry."""
+    lead = s.decode_end(1) + 50
+    limit = lead + BEATS - 2 + late
+    s.write(REG["REG_WAIT_LIMIT"], limit)
+    w = s.bad(1)
+    s.failed_step0(f"{name}.lost", w, tag=waiting)
+    s.expect(waiting, TIMEOUT, step=1)
+    s.counters["timeout"] += 1
+    s.packets_seen(limit=limit + 400)
+
+    w = s.bad(1)
+    held = s.send_read(f"{name}.held", w, tag=waiting, step=0, last_step=1)
+    s.decoded(held, 1)
+    s.add("AT", held, lead)
+    s.add("NOREQ")
+    w = s.bad(1)
+    read = s.send_read(f"{name}.other", w, tag=other, step=0, last_step=1)
+    s.add("CYCLE", f"{read}.first", held, lead)
+    s.decoded(read, 1)
+    y = s.decode_end(1)
+    s.add("AT", read, y)
+    s.response(waiting, name=f"{name}.rsp")
+    s.add("CYCLE", "rsp", read, y)
+    s.expect(waiting, TIMEOUT, step=1)
+    s.counters["timeout"] += 1
+    request = s.request(other, 1, name=f"{name}.req")
+    s.add("CYCLE", request, read, y + REQ_PRESENTED + late)
+    s.packets_seen(limit=400)
+    s.add("CYCLE", "status", read, y + late + STATUS_ONLY)
+
+    s.expect(other, TIMEOUT, step=1)
+    s.counters["timeout"] += 1
+    s.packets_seen(limit=limit + 400)
+    s.response(other)
+    s.write(REG["REG_WAIT_LIMIT"], 0)
+    s.add("NOREQ")
+
+
+def race_queue_timer(s):
+    """race_queue_end with a timer in place of the abort. Tag 4 reaches WAIT_LIMIT in
+    the cycle Y in which the response that closes its tag's previous request comes and
+    tag 6 fails, so tag 4 queues nothing and tag 6 is presented in Y + 3. Tag 8 reaches
+    it in Y + 1, so its request is queued and dropped at the head in Y + 2, and tag 10
+    is presented in Y + 4."""
+    s.begin(epoch=9, iter_max=[1, 1, 10])
+    queue_timer_run(s, "a", waiting=4, other=6, late=0)
+    queue_timer_run(s, "b", waiting=8, other=10, late=1)
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def queue_cancel_run(s, name, holder, ahead, waiting, other, late):
+    """The request port is held with the request of tag holder presented, the one of tag
+    ahead at the head and the one of tag waiting behind it. An abort cancels the last,
+    and the tag's next job fails. The port is ready again in cycle R = Y - 1 for the
+    end decision Y of a failed decode of tag other, so ahead leaves in R and the
+    cancelled request leaves the head in Y, which is Q of the next job on tag waiting.
+    That job's abort mark is set late cycles after Y."""
+    gap = s.decode_end(1) + 20
+    s.add("REQREADY", 0)
+    for n, tag in enumerate((holder, ahead, waiting)):
+        read = s.send_read(f"{name}{n}", s.bad(1), tag=tag, step=0, last_step=1)
+        s.decoded(read, 1)
+        s.add("AT", read, gap)
+    s.write(REG["REG_ABORT"], field("ABORT_TAG", waiting))
+    s.expect(waiting, ABORTED, step=1)
+    s.packets_seen(limit=400)
+
+    held = s.send_read(f"{name}.held", s.bad(1), tag=waiting, step=0, last_step=1)
+    s.decoded(held, 1)
+    s.add("AT", held, gap)
+    read = s.send_read(f"{name}.other", s.bad(1), tag=other, step=0, last_step=1)
+    s.decoded(read, 1)
+    y = s.decode_end(1)
+    s.add("AT", read, y - 10)
+    mark = s.label(f"{name}.mark")
+    s.add("MARK", mark)
+    s.add(*delayed(9), "REQREADY", 1)
+    abort_aimed(s, mark, 10 + late, tag=waiting)
+    s.add("JOIN")
+    s.add("CYCLE", s.request(holder, 1, name=f"{name}.holder"), read, y - 1)
+    s.add("CYCLE", s.request(ahead, 1, name=f"{name}.ahead"), read, y)
+    s.expect(waiting, ABORTED, step=1)
+    s.add("CYCLE", s.request(other, 1, name=f"{name}.req"), read, y + REQ_PRESENTED + late)
+    s.packets_seen(limit=400)
+
+    s.write(REG["REG_ABORT"], REG["ABORT_ALL"])
+    for tag in sorted((holder, ahead, other)):
+        s.expect(tag, ABORTED, step=1)
+    s.packets_seen(limit=400)
+    for tag in (holder, ahead, other):
+        s.response(tag)
+    s.add("NOREQ")
+
+
+def race_queue_cancel(s):
+    """Q set by a cancelled request that leaves the queue. Tag 3's first job is aborted
+    with its request queued behind tag 2, and the request of its next job waits for the
+    cancelled one to leave the head in Y. With that job's mark in Y, it queues nothing
+    and tag 5 is presented in Y + 3. With the mark in Y + 1 (tags 13 and 15) the request
+    is queued and dropped at the head, and tag 15 is presented in Y + 4."""
+    s.begin(epoch=9, iter_max=[1, 1, 10])
+    queue_cancel_run(s, "a", holder=1, ahead=2, waiting=3, other=5, late=0)
+    queue_cancel_run(s, "b", holder=11, ahead=12, waiting=13, other=15, late=1)
+    s.live_jobs(0)
+    s.check_counters()
+
+
 def held_request(s, name, tag):
     """A step-0 read of the tag that fails and leaves its step-1 request presented and
     held at the port. Returns the codeword."""
@@ -3250,6 +3546,49 @@ def race_rsp_handshake(s):
     s.packets_seen(limit=400)
     s.response(4)
     s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def race_rsp_good(s):
+    """A good response of tag 4 in the handshake cycle of its request is dropped and
+    counted. The request stays outstanding, so the read still arrives and decodes, and
+    the tag's next request waits for a second response, then leaves three cycles after
+    it. One cycle after the handshake, a good response of tag 5 closes its request, and
+    the tag's next request leaves three cycles after its end decision."""
+    s.begin(epoch=9, iter_max=[1, 1, 10])
+    for name, tag, delay in (("a", 4, 0), ("b", 5, 1)):
+        w = held_request(s, f"{name}0", tag)
+        mark = s.label(f"{name}.mark")
+        s.add("MARK", mark)
+        s.add(*delayed(delay), "RSP", s.label(f"{name}.rsp"), tag, 0, s.epoch)
+        s.add("REQREADY", 1)
+        s.add("JOIN")
+        request = s.request(tag, 1, name=f"{name}.req")
+        s.add("CYCLE", request, mark, 0)
+        s.add("CYCLE", "rsp", mark, delay)
+        s.counters["rsp_drop"] += int(delay == 0)
+        s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1)
+        s.decoded_step(f"{name}1", w, tag=tag, step=1)
+        s.packets_seen()
+        s.check_counters()
+
+        # The tag's next job
+        read = s.send_read(f"{name}2", s.bad(1), tag=tag, step=0, last_step=1)
+        s.decoded(read, 1)
+        if delay == 0:
+            s.add("AT", read, s.decode_end(1) + 100)
+            s.add("NOREQ")
+            s.response(tag, name=f"{name}.close")
+            s.add("CYCLE", s.request(tag, 1, name=f"{name}.next"), f"{name}.close", REQ_PRESENTED)
+        else:
+            s.add("CYCLE", s.request(tag, 1, name=f"{name}.next"), read,
+                  s.decode_end(1) + REQ_PRESENTED)
+        s.write(REG["REG_ABORT"], field("ABORT_TAG", tag))
+        s.expect(tag, ABORTED, step=1)
+        s.packets_seen(limit=400)
+        s.response(tag)
+        s.add("NOREQ")
     s.live_jobs(0)
     s.check_counters()
 
@@ -3372,6 +3711,30 @@ def race_page_request(s):
     s.live_jobs(0)
 
 
+def race_page_early(s):
+    """A step-1 page whose first beat the block takes two cycles or one cycle before the
+    handshake of its request is dropped and counted. The job still waits for its read:
+    the whole read sent after the handshake, strobe 0 again first, decodes."""
+    s.begin(epoch=9, iter_max=[1, 1, 10])
+    for name, tag, delay in (("a", 3, -2), ("b", 4, -1)):
+        w = held_request(s, f"{name}0", tag)
+        mark = s.label(f"{name}.mark")
+        s.add("MARK", mark)
+        s.add(*delayed(PAGE_LEAD), "REQREADY", 1)
+        s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1, strobes=[0],
+                    lead=delayed(PAGE_LEAD + delay - TAKE))
+        s.add("JOIN")
+        request = s.request(tag, 1, name=f"{name}.req")
+        s.add("CYCLE", request, mark, PAGE_LEAD)
+        s.add("CYCLE", f"{name}1.first", mark, PAGE_LEAD + delay - TAKE)
+        s.counters["page_drop"] += 1
+        s.served_read(f"{name}2", w, tag=tag)
+        s.packets_seen(limit=3000)
+        s.check_counters()
+    s.add("NOREQ")
+    s.live_jobs(0)
+
+
 SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs_timer, jobs_input,
                                      jobs_profile, jobs_reset, jobs_request_order,
                                      jobs_request_age, race_axil, race_profile,
@@ -3392,7 +3755,10 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      race_irq_packet, race_live_release, flow_kestrel,
                                      race_abort_expiry, race_abort_expiry_near,
                                      race_queue_end, race_rsp_handshake,
-                                     race_input_error, race_page_request)}
+                                     race_input_error, race_page_request, race_queue_timer,
+                                     race_queue_cancel, race_rsp_good, race_page_early,
+                                     race_abort_turn, same_end_abort_decode,
+                                     same_end_abort_queued)}
 
 
 def main():

@@ -423,13 +423,28 @@ the fitted valley that replaced it (see the known issues).
   INPUT_ERROR and ABORTED, and by an abort of every job. Their cycles are set for the
   current setup and testbench choices, so a change to either fails them until the
   cycles are set again. They aim INPUT_ERROR only as the end of a short step-1 read
-  and ABORTED only on a job that waits for its read, so an abort that stops a decode
-  or discards a read meets another cause in one cycle only by chance.
+  and ABORTED only on a job that waits for its read. The directed scripts
+  `same_end_abort_decode` and `same_end_abort_queued` end a decode stopped by an
+  abort together with READ_ERROR and a 40-beat step-0 page (INPUT_ERROR), and a page
+  discarded while it waits for the core together with TIMEOUT and BAD_PROFILE, and
+  `race_abort_turn` ends a discarded loading read together with TIMEOUT. No case
+  makes a stopped decode meet TIMEOUT or BAD_PROFILE, or a discard meet READ_ERROR or
+  INPUT_ERROR, and a converting read is discarded together with another cause only by
+  chance.
 - A loading job whose abort mark is set in the cycle of its timer expiry ends ABORTED
   at the discard (`race_abort_expiry`), and from the cycle after its mark it takes no
-  turn of the timers. No case moves the discard past the cycle after the mark, as a
-  complete read discarded first would, and no case has another job expire in a cycle
-  whose turn a marked job would have taken.
+  turn of the timers. `race_abort_turn` moves the discard to two cycles after the
+  mark, behind a complete read, with the limit reached in the mark cycle and in the
+  two cycles after it, and has a waiting job of a higher tag expire in the cycle after
+  a loading job's mark, a turn the marked job would otherwise have taken. The port
+  shows that turn only to a `CNT_TIMEOUT` read aimed at the cycle, because the status
+  beat of the waiting job follows the marked job's beat in the same cycle either way.
+  The Interface document also lets a job take its turn when it ends by an abort in
+  that cycle, which for a loading job discarded in the cycle after its mark goes
+  against the rule of no turn after the mark. The model follows the second, and so
+  does the RTL. No case gives a marked job's turn to another job while a complete
+  read holds back the discard, because that needs an abort of every job, which ends
+  the waiting job too.
 - The Interface document gives no rule for an error response or an input error of a
   job whose read is loading, in the cycles from its abort mark up to the discard. It
   gives ABORTED for an error response in the mark cycle of a job that waits for its
@@ -443,13 +458,19 @@ the fitted valley that replaced it (see the known issues).
   `race_input_error` aims an input error at an error response and at a timer expiry,
   but only TLAST of a short page and the first beat of another read's page, not a
   strobe out of order or a header change.
-- Each rule where a request or a page meets a request handshake or the queuing cycle
-  is aimed at in one way only. `race_queue_end` ends the job in its queuing cycle Q by
-  an abort mark at the closing response, never by a timer expiry or with Q set by a
-  cancelled request. `race_rsp_handshake` sends an error response in the handshake
-  cycle, never a good one. `race_page_request` puts the first beat of a step-1 page
-  in the handshake cycle and one cycle after it, not earlier. The random flow cases
-  make these events meet only by chance.
+- The rules where a request or a page meets a request handshake or the queuing cycle
+  Q are aimed at by directed cases only, and the random flow cases make these events
+  meet only by chance. A job ends in Q, set by the closing response, by an abort mark
+  (`race_queue_end`) or a `WAIT_LIMIT` expiry (`race_queue_timer`), and in Q set by a
+  cancelled request that leaves the head by an abort mark (`race_queue_cancel`). No
+  case ends a job in Q by `READ_TIMEOUT`. The Interface document starts both read
+  timers in the cycle after the failed end decision in its table of event cycles, but
+  says "from the queuing of its request" in its Timers paragraph, which for a request
+  that waits for a closing response could be read as Q. The model and the cases
+  follow the table. An error response (`race_rsp_handshake`) and a good one
+  (`race_rsp_good`) come in the handshake cycle, and the first beat of a step-1 page
+  is taken from two cycles before the handshake to one cycle after it
+  (`race_page_early`, `race_page_request`).
 - The Interface document says that a profile is committing up to and including the
   cycle in which its commit ends. The job-flow model (`profile_slots`) knows that cycle
   only as the window between two `PROF_STATUS` reads (see below), so it accepts either
@@ -507,7 +528,8 @@ the fitted valley that replaced it (see the known issues).
   the other read-write registers. Their read-back races are checked only by the
   scripts at their aimed reads (`race_axil` for `READ_TIMEOUT`).
 - The exact cycles of status-only beats and read requests are checked on every beat
-  and request of the `flow_*` cases and of all 55 `jobs_*` and `race_*` cases, which
+  and request of the `flow_*` cases and of all 62 `jobs_*`, `race_*` and
+  `same_end_abort_*` cases, which
   leave a port trace for the job-flow checker. `race_axil` and `race_commit_read` have
   no job, so there the checker judges the register accesses alone.
   `doc/verification.rst` lists them.
@@ -518,7 +540,9 @@ the fitted valley that replaced it (see the known issues).
 - `.ci/run` is above its wall-time target on the shared machine (34.8 minutes), and
   its 144.8 minutes of CPU time are within 4 % of the limit that lets 2 cores finish
   in 120 minutes, so the next cases or proofs must come with savings elsewhere (see
-  its row in the measured results). No 2-core run has been tried. The four test
+  its row in the measured results). The seven cases from `race_queue_timer` to
+  `same_end_abort_queued` came after that run and add about 83 s of CPU on the test
+  build, and more on the coverage build. No 2-core run has been tried. The four test
   suites on coverage builds take about a third of the run. Building the lanes and
   `vy_sel6of16` as separate Verilator blocks was measured and rejected, because it made
   a build of `tb_top` cost 444 s of CPU against 236 s. A mutant probe that adds a
