@@ -471,6 +471,12 @@ the fitted valley that replaced it (see the known issues).
   (`race_rsp_good`) come in the handshake cycle, and the first beat of a step-1 page
   is taken from two cycles before the handshake to one cycle after it
   (`race_page_early`, `race_page_request`).
+- The Interface document gives the step of a status beat as that of the job's last
+  read, requested or received, and counts a read as requested from the cycle after
+  its request's handshake. A job that waits for its next read ends with that step in
+  the model and in the RTL even when its request was never sent, because it was
+  cancelled, dropped at the head or never queued (step 1 in `race_abort_request`,
+  `race_queue_end`, `race_queue_timer` and `race_queue_cancel`).
 - The Interface document says that a profile is committing up to and including the
   cycle in which its commit ends. The job-flow model (`profile_slots`) knows that cycle
   only as the window between two `PROF_STATUS` reads (see below), so it accepts either
