@@ -471,8 +471,10 @@ case                        purpose
                             previous request comes, so it queues nothing and tag 6 is
                             presented in Y + 3. Tag 8 reaches it in Y + 1, its
                             request is dropped at the head in Y + 2 and tag 10 is
-                            presented in Y + 4. The status beat of the expired job
-                            is checked in E + 5
+                            presented in Y + 4. Tags 12 and 14 repeat the first run
+                            with ``READ_TIMEOUT``, which the page and conversion of
+                            tag 14 freeze for 215 cycles. The status beat of the
+                            expired job is checked in E + 5
 ``race_queue_cancel``       Q set by a cancelled request. With the request port held,
                             tag 3's first job is aborted while its request waits
                             behind tag 2, and the port is ready again in Y - 1 for
@@ -505,13 +507,18 @@ case                        purpose
 ``same_end_abort_decode``   a decode of tag 12 stopped at Y_1 by an abort, an error
                             response of the waiting tag 3 in Y_1 and TLAST of a
                             40-beat step-0 page of tag 25 taken in Y_1: ABORTED,
-                            READ_ERROR and INPUT_ERROR in one cycle
+                            READ_ERROR and INPUT_ERROR in one cycle. Then the same
+                            stop with a ``WAIT_LIMIT`` expiry of a waiting job and a
+                            step-0 page naming the empty slot 3: ABORTED, TIMEOUT and
+                            BAD_PROFILE
 ``same_end_abort_queued``   the page of tag 13 that waits for the core, marked 30
                             cycles before the end decision of the decode ahead of it
                             and discarded in M + 1, where the waiting tag 2 reaches
                             ``WAIT_LIMIT`` and a step-0 page of tag 29 naming the
                             empty slot 3 is taken: ABORTED, TIMEOUT and BAD_PROFILE
-                            in one cycle
+                            in one cycle. Then the same discard with an error
+                            response and TLAST of a 40-beat step-0 page: ABORTED,
+                            READ_ERROR and INPUT_ERROR
 ``flow_kestrel``            profile writes of slot 1 aimed at the status handshake H of
                             a job on slot 1 and at a commit of slot 1: ``PROF_ROWS`` and
                             ``PROF_ENTRY`` executed in H get SLVERR and in H + 1 get
@@ -531,13 +538,13 @@ the generators of all of them 21 to 44 s. These times were taken before the case
 merged with ``jobs_disable`` and ``race_abort_start``.
 
 The seven cases from ``race_queue_timer`` to ``same_end_abort_queued`` in the table
-took 83 s of CPU together, measured one at a time with ``/usr/bin/time`` at a load of
-about 20: 5.1 to 7.6 s to generate, 1.2 to 2.9 s to simulate and 3.2 to 4.8 s to check
+took 76 s of CPU together, measured one at a time with ``/usr/bin/time`` at a load of
+about 15: 5.0 to 6.9 s to generate, 1.3 to 2.8 s to simulate and 3.0 to 4.2 s to check
 each. Each of them fails when its aimed stimulus is moved by one cycle. The ``CYCLE``
-lines of the script catch the moved response, page or request port of the first four,
-``race_abort_turn`` fails on its ``CNT_TIMEOUT`` read and in the checker's
-``mark_aims`` and ``same_end``, and the two ``same_end_abort_*`` cases fail in the
-checker's ``same_end``.
+lines of the script catch the moved response, page, timer limit or request port of
+the first four, ``race_abort_turn`` fails on its ``CNT_TIMEOUT`` read and in the
+checker's ``mark_aims`` and ``same_end``, and the two ``same_end_abort_*`` cases fail
+in the checker's ``same_end`` and on the order of their status beats.
 
 ``all_tags`` does not hold all 32 jobs live at once, because the channel model serves
 a requested read within a few cycles, but ``flow_grosbeak`` does (see below).
@@ -933,16 +940,16 @@ gives the model's end of every named job, from which the cycles can be set again
 
 The nine cases end ABORTED only on jobs that wait for their reads. Two directed scripts
 of ``gen_jobs.py`` aim at the other ends of an abort, and name their jobs in
-``same_end`` in the same way. In ``same_end_abort_decode`` an abort stops a decode at
-Y_1 (E = 2,311 of the RTL run), where an error response ends a waiting job READ_ERROR
-and the block takes TLAST of a 40-beat step-0 page, which ends its job INPUT_ERROR. In
-``same_end_abort_queued`` a page that waits for the core is discarded in M + 1
-(E = 1,999), where a waiting job reaches ``WAIT_LIMIT`` and a page naming the empty
-slot 3 creates a BAD_PROFILE job, while the decode ahead of the page ends 29 cycles
-later with its full packet. The last two runs of ``race_abort_turn`` end a discarded
-loading read together with a ``WAIT_LIMIT`` expiry. The cycle in which the input
-discards a read is an input stall, so no input error or job creation can meet such a
-discard.
+``same_end`` in the same way. ``same_end_abort_decode`` stops a decode by an abort at
+Y_1, and ``same_end_abort_queued`` discards a page that waits for the core in the
+cycle after its mark while the decode ahead of it runs on to its full packet. In the
+first run of each, the end meets a ``WAIT_LIMIT`` expiry of a waiting job and a job
+created on the empty slot 3 (BAD_PROFILE), and in the second an error response of a
+waiting job and TLAST of a 40-beat step-0 page (INPUT_ERROR). The last two runs of
+``race_abort_turn`` end a discarded loading read together with a ``WAIT_LIMIT``
+expiry. The cycle in which the input discards a read is an input stall, so no input
+error or job creation can meet such a discard, and no case discards a converting
+read in the cycle of another job's end.
 
 In ``flow_merlin`` tag 0 has a request held at the port when an abort-all ends its
 job, and the tag takes a new job before the old request leaves and is answered. The

@@ -2921,91 +2921,145 @@ def race_abort_turn(s):
     s.live_jobs(0)
 
 
-# The 40-beat step-0 page of same_end_abort_decode, which ends INPUT_ERROR at its TLAST
+# A step-0 page of 40 beats, which ends its job INPUT_ERROR when the block takes its TLAST
 SHORT_STEP0 = 40
 
+# Cycles from the start of the background actions of a same_end_abort_* run to the
+# cycle they aim at, enough for a 40-beat page
+MEETING_LEAD = 50
 
-def same_end_abort_decode(s):
-    """An abort that stops a decode meets an error response and an input error. Tag 12
-    decodes with two iterations allowed and is marked 100 cycles before Y_1, so it ends
-    ABORTED at Y_1. In that cycle an error response ends the wait of tag 3 READ_ERROR,
-    and the block takes TLAST of a 40-beat step-0 page of tag 25, which ends it
-    INPUT_ERROR. The three status beats follow in tag order."""
-    s.begin(epoch=11, iter_max=[2, 1, 10])
-    waiting = s.send_read("w0", s.bad(2), tag=3, step=0, last_step=1)
-    s.decoded(waiting, 2)
-    s.request(3, 1)
+
+def meeting_page(s, name, label, at, tag, input_error):
+    """A step-0 page sent in the background that ends its job in the cycle at after the
+    label: a 40-beat page whose TLAST is taken then (INPUT_ERROR), or a page naming the
+    empty slot 3 whose first beat is taken then (BAD_PROFILE). Returns the plan job and
+    the CYCLE line that checks the page after a JOIN."""
+    w = s.word(GOOD_SNR)
+    if input_error:
+        s.raw_page(name, w, header(tag, 0, epoch=s.epoch), beats=SHORT_STEP0,
+                   lead=delayed(at - SHORT_STEP0))
+        shown = name
+    else:
+        s.raw_page(name, w, header(tag, 0, profile=3, epoch=s.epoch), lead=delayed(at - TAKE))
+        shown = f"{name}.first"
+    return len(s.plan) - 1, ("CYCLE", shown, label, at - TAKE)
+
+
+def stopped_decode_run(s, name, waiting, decoding, created, timer):
+    """Tag waiting fails step 0 and waits for its step-1 read. Tag decoding then decodes
+    with two iterations allowed and is marked 100 cycles before Y_1, so it ends ABORTED
+    at Y_1. In that cycle the waiting job ends READ_ERROR by an error response and a
+    40-beat step-0 page of tag created ends INPUT_ERROR at its TLAST, or with timer the
+    waiting job reaches WAIT_LIMIT and a page of tag created names the empty slot 3."""
+    lead = s.decode_end(2) + 50
+    if timer:
+        s.write(REG["REG_WAIT_LIMIT"], lead + BEATS - 2 + s.decode_end(1) - s.decode_end(2))
+    read = s.failed_step0(f"{name}.w", s.bad(2), tag=waiting, iterations=2)
     jobs = [len(s.plan) - 1]
-
-    s.add("AT", waiting, s.decode_end(2) + 50)
-    read = s.send_read("d0", s.bad(2), tag=12, step=0)
+    s.add("AT", read, lead)
+    read = s.send_read(f"{name}.d", s.bad(2), tag=decoding, step=0)
     jobs.append(len(s.plan) - 1)
     s.decoded(read, 1)
     y = s.decode_end(1)
-    abort_aimed(s, read, y - 100, tag=12)
-    s.add("AT", read, y - SHORT_STEP0)
-    s.raw_page("b0", s.word(GOOD_SNR), header(25, 0, epoch=s.epoch), beats=SHORT_STEP0,
-               lead=("&",))
-    jobs.append(len(s.plan) - 1)
-    s.add("AT", read, y)
-    s.response(3, error=1, name="w.rsp")
+    abort_aimed(s, read, y - 100, tag=decoding)
+    s.add("AT", read, y - MEETING_LEAD)
+    s.add("MARK", s.label(f"{name}.mark"))
+    job, check = meeting_page(s, f"{name}.c", f"{name}.mark", MEETING_LEAD, created,
+                              input_error=not timer)
+    jobs.append(job)
+    if not timer:
+        s.add(*delayed(MEETING_LEAD), "RSP", s.label(f"{name}.rsp"), waiting, 1, s.epoch)
     s.add("JOIN")
-    s.add("CYCLE", "rsp", read, y)
-    s.add("CYCLE", "b0", read, y - TAKE)
-    s.same_end.append([[jobs[0], "READ_ERROR"], [jobs[1], "ABORTED"], [jobs[2], "INPUT_ERROR"]])
-    packets = [s.expect(3, READ_ERROR, step=1), s.expect(12, ABORTED, step=0),
-               s.expect(25, INPUT_ERROR, step=0)]
+    s.add(*check)
+    if not timer:
+        s.add("CYCLE", "rsp", read, y)
+    causes = ("TIMEOUT", "BAD_PROFILE") if timer else ("READ_ERROR", "INPUT_ERROR")
+    s.same_end.append([[jobs[0], causes[0]], [jobs[1], "ABORTED"], [jobs[2], causes[1]]])
+    packets = [s.expect(waiting, TIMEOUT if timer else READ_ERROR, step=1),
+               s.expect(decoding, ABORTED, step=0),
+               s.expect(created, BAD_PROFILE if timer else INPUT_ERROR, step=0,
+                        profile=3 if timer else 0)]
+    s.counters["timeout"] += int(timer)
     s.packets_seen(limit=400)
     s.add("ORDER", *packets)
     s.add("CYCLE", "status", read, y + STATUS_ONLY + 2)
+    if timer:
+        s.write(REG["REG_WAIT_LIMIT"], 0)
+        s.response(waiting)
     s.add("NOREQ")
+    s.check_counters()
+
+
+def same_end_abort_decode(s):
+    """An abort that stops a decode meets the other causes of a job's end in its cycle
+    Y_1: an error response and an input error, then a WAIT_LIMIT expiry and a job
+    created on an invalid profile. The three status beats of each run follow in tag
+    order."""
+    s.begin(epoch=11, iter_max=[2, 1, 10])
+    stopped_decode_run(s, "a", waiting=3, decoding=12, created=25, timer=False)
+    stopped_decode_run(s, "b", waiting=5, decoding=14, created=27, timer=True)
     s.live_jobs(0)
+
+
+def discarded_page_run(s, name, waiting, decoding, queued, created, timer):
+    """Tag waiting fails step 0 and waits for its step-1 read. Tag decoding then decodes
+    while the converted page of tag queued waits for the core, and tag queued is marked
+    in M, 30 cycles before the end decision, so its page is discarded in M + 1. In that
+    cycle the waiting job reaches WAIT_LIMIT and a page of tag created names the empty
+    slot 3, or without timer the waiting job gets an error response and a 40-beat
+    step-0 page of tag created ends INPUT_ERROR at its TLAST. The decode fails with
+    its full packet 29 cycles later."""
+    lead = s.decode_end(1) + 50
+    mark = s.decode_end(1) - QUEUED_ABORT_LEAD
+
+    # Counted from the cycle after the waiting job's end decision
+    if timer:
+        s.write(REG["REG_WAIT_LIMIT"], lead + BEATS - 1 + mark - s.decode_end(1))
+    read = s.failed_step0(f"{name}.w", s.bad(1), tag=waiting)
+    jobs = [len(s.plan) - 1]
+    s.add("AT", read, lead)
+    busy = s.bad(1)
+    read = s.send_read(f"{name}.d", busy, tag=decoding, step=0)
+    s.send_read(f"{name}.q", s.word(GOOD_SNR), tag=queued, step=0)
+    jobs.append(len(s.plan) - 1)
+    s.add("AT", read, mark - MEETING_LEAD)
+    s.add("MARK", s.label(f"{name}.mark"))
+    job, check = meeting_page(s, f"{name}.c", f"{name}.mark", MEETING_LEAD + 1, created,
+                              input_error=not timer)
+    jobs.append(job)
+    if not timer:
+        s.add(*delayed(MEETING_LEAD + 1), "RSP", s.label(f"{name}.rsp"), waiting, 1, s.epoch)
+    abort_aimed(s, f"{name}.mark", MEETING_LEAD, tag=queued)
+    s.add("JOIN")
+    s.add(*check)
+    if not timer:
+        s.add("CYCLE", "rsp", read, mark + 1)
+    causes = ("TIMEOUT", "BAD_PROFILE") if timer else ("READ_ERROR", "INPUT_ERROR")
+    s.same_end.append([[jobs[0], causes[0]], [jobs[1], "ABORTED"], [jobs[2], causes[1]]])
+    packets = [s.expect(waiting, TIMEOUT if timer else READ_ERROR, step=1),
+               s.expect(queued, ABORTED, step=0),
+               s.expect(created, BAD_PROFILE if timer else INPUT_ERROR, step=0,
+                        profile=3 if timer else 0)]
+    s.counters["timeout"] += int(timer)
+    s.dropped(f"{name}.q", read, mark + 1)
+    s.decoded(read, 1, s.expect_decode(decoding, s.decode(busy, 0)))
+    s.packets_seen(limit=1000)
+    s.add("ORDER", *packets, len(s.packets) - 1)
+    if timer:
+        s.write(REG["REG_WAIT_LIMIT"], 0)
+        s.response(waiting)
+    s.add("NOREQ")
     s.check_counters()
 
 
 def same_end_abort_queued(s):
-    """An abort that discards a page waiting for the core meets a timer expiry and a
-    job creation on an invalid profile. Tag 20 decodes while the converted page of tag
-    13 waits for the core, and tag 13 is marked in M, 30 cycles before the end decision,
-    so its page is discarded in M + 1. Tag 2 waits for a step-1 read and reaches
-    WAIT_LIMIT in M + 1, and a step-0 page of tag 29 naming the empty slot 3 is taken in
-    M + 1. The three jobs end in M + 1, and tag 20 fails with its full packet."""
+    """An abort that discards a page waiting for the core meets the other causes of a
+    job's end in the cycle of the discard: a WAIT_LIMIT expiry and a job created on an
+    invalid profile, then an error response and an input error."""
     s.begin(epoch=12, iter_max=[1, 1, 10])
-    lead = s.decode_end(1) + 50
-    mark = s.decode_end(1) - QUEUED_ABORT_LEAD
-
-    # Tag 2 reaches the limit in M + 1, counted from the cycle after its end decision
-    limit = lead + BEATS - 1 + mark - s.decode_end(1)
-    s.write(REG["REG_WAIT_LIMIT"], limit)
-    waiting = s.failed_step0("w0", s.bad(1), tag=2)
-    jobs = [len(s.plan) - 1]
-    s.add("AT", waiting, lead)
-    busy = s.bad(1)
-    decoding = s.send_read("d0", busy, tag=20, step=0)
-    s.add("CYCLE", "d0.first", waiting, lead)
-    s.send_read("q0", s.word(GOOD_SNR), tag=13, step=0)
-    jobs.append(len(s.plan) - 1)
-    s.add("AT", decoding, mark - PAGE_LEAD)
-    s.add("MARK", s.label("q.mark"))
-    s.raw_page("b0", s.word(GOOD_SNR), header(29, 0, profile=3, epoch=s.epoch),
-               lead=delayed(PAGE_LEAD))
-    jobs.append(len(s.plan) - 1)
-    abort_aimed(s, "q.mark", PAGE_LEAD, tag=13)
-    s.add("JOIN")
-    s.add("CYCLE", "b0.first", decoding, mark)
-    s.same_end.append([[jobs[0], "TIMEOUT"], [jobs[1], "ABORTED"], [jobs[2], "BAD_PROFILE"]])
-    packets = [s.expect(2, TIMEOUT, step=1), s.expect(13, ABORTED, step=0),
-               s.expect(29, BAD_PROFILE, step=0, profile=3)]
-    s.counters["timeout"] += 1
-    s.dropped("q0", decoding, mark + 1)
-    s.decoded(decoding, 1, s.expect_decode(20, s.decode(busy, 0)))
-    s.packets_seen(limit=1000)
-    s.add("ORDER", *packets, len(s.packets) - 1)
-    s.write(REG["REG_WAIT_LIMIT"], 0)
-    s.response(2)
-    s.add("NOREQ")
+    discarded_page_run(s, "a", waiting=2, decoding=20, queued=13, created=29, timer=True)
+    discarded_page_run(s, "b", waiting=4, decoding=21, queued=15, created=30, timer=False)
     s.live_jobs(0)
-    s.check_counters()
 
 
 # Status beats held at the output and let through one at a time. OUT runs are started
@@ -3381,14 +3435,17 @@ def race_queue_end(s):
     s.check_counters()
 
 
-def queue_timer_run(s, name, waiting, other, late):
-    """Tag waiting loses a step-1 read to WAIT_LIMIT, and its next job fails while that
+def queue_timer_run(s, name, waiting, other, late, timer="WAIT_LIMIT"):
+    """Tag waiting loses a step-1 read to the timer, and its next job fails while that
     request is still outstanding. The response that closes the request comes in the
     end decision Y of a failed decode of tag other, a higher tag, and the next job
-    reaches WAIT_LIMIT late cycles after Y. Its status beat pins the expiry."""
+    reaches its limit late cycles after Y. Its status beat pins the expiry. A
+    READ_TIMEOUT is frozen while the page of tag other loads and up to C + 143 of its
+    conversion."""
     lead = s.decode_end(1) + 50
-    limit = lead + BEATS - 2 + late
-    s.write(REG["REG_WAIT_LIMIT"], limit)
+    frozen = BEATS + CONV_READ if timer == "READ_TIMEOUT" else 0
+    limit = lead + BEATS - 2 + late - frozen
+    s.write(REG[f"REG_{timer}"], limit)
     w = s.bad(1)
     s.failed_step0(f"{name}.lost", w, tag=waiting)
     s.expect(waiting, TIMEOUT, step=1)
@@ -3419,7 +3476,7 @@ def queue_timer_run(s, name, waiting, other, late):
     s.counters["timeout"] += 1
     s.packets_seen(limit=limit + 400)
     s.response(other)
-    s.write(REG["REG_WAIT_LIMIT"], 0)
+    s.write(REG[f"REG_{timer}"], 0)
     s.add("NOREQ")
 
 
@@ -3428,10 +3485,11 @@ def race_queue_timer(s):
     the cycle Y in which the response that closes its tag's previous request comes and
     tag 6 fails, so tag 4 queues nothing and tag 6 is presented in Y + 3. Tag 8 reaches
     it in Y + 1, so its request is queued and dropped at the head in Y + 2, and tag 10
-    is presented in Y + 4."""
+    is presented in Y + 4. Tags 12 and 14 repeat the first run with READ_TIMEOUT."""
     s.begin(epoch=9, iter_max=[1, 1, 10])
     queue_timer_run(s, "a", waiting=4, other=6, late=0)
     queue_timer_run(s, "b", waiting=8, other=10, late=1)
+    queue_timer_run(s, "c", waiting=12, other=14, late=0, timer="READ_TIMEOUT")
     s.live_jobs(0)
     s.check_counters()
 

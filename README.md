@@ -425,12 +425,10 @@ the fitted valley that replaced it (see the known issues).
   cycles are set again. They aim INPUT_ERROR only as the end of a short step-1 read
   and ABORTED only on a job that waits for its read. The directed scripts
   `same_end_abort_decode` and `same_end_abort_queued` end a decode stopped by an
-  abort together with READ_ERROR and a 40-beat step-0 page (INPUT_ERROR), and a page
-  discarded while it waits for the core together with TIMEOUT and BAD_PROFILE, and
-  `race_abort_turn` ends a discarded loading read together with TIMEOUT. No case
-  makes a stopped decode meet TIMEOUT or BAD_PROFILE, or a discard meet READ_ERROR or
-  INPUT_ERROR, and a converting read is discarded together with another cause only by
-  chance.
+  abort, and a page discarded while it waits for the core, each once together with
+  TIMEOUT and BAD_PROFILE and once with READ_ERROR and INPUT_ERROR, and
+  `race_abort_turn` ends a discarded loading read together with TIMEOUT. A converting
+  read is discarded together with another cause only by chance.
 - A loading job whose abort mark is set in the cycle of its timer expiry ends ABORTED
   at the discard (`race_abort_expiry`), and from the cycle after its mark it takes no
   turn of the timers. `race_abort_turn` moves the discard to two cycles after the
@@ -461,12 +459,12 @@ the fitted valley that replaced it (see the known issues).
 - The rules where a request or a page meets a request handshake or the queuing cycle
   Q are aimed at by directed cases only, and the random flow cases make these events
   meet only by chance. A job ends in Q, set by the closing response, by an abort mark
-  (`race_queue_end`) or a `WAIT_LIMIT` expiry (`race_queue_timer`), and in Q set by a
-  cancelled request that leaves the head by an abort mark (`race_queue_cancel`). No
-  case ends a job in Q by `READ_TIMEOUT`. The Interface document starts both read
-  timers in the cycle after the failed end decision in its table of event cycles, but
-  says "from the queuing of its request" in its Timers paragraph, which for a request
-  that waits for a closing response could be read as Q. The model and the cases
+  (`race_queue_end`) or by a `WAIT_LIMIT` or `READ_TIMEOUT` expiry
+  (`race_queue_timer`), and in Q set by a cancelled request that leaves the head by an
+  abort mark (`race_queue_cancel`). The Interface document starts both read timers in
+  the cycle after the failed end decision in its table of event cycles, but says
+  "from the queuing of its request" in its Timers paragraph, which for a request that
+  waits for a closing response could be read as Q. The model, the cases and the RTL
   follow the table. An error response (`race_rsp_handshake`) and a good one
   (`race_rsp_good`) come in the handshake cycle, and the first beat of a step-1 page
   is taken from two cycles before the handshake to one cycle after it
@@ -547,7 +545,7 @@ the fitted valley that replaced it (see the known issues).
   its 144.8 minutes of CPU time are within 4 % of the limit that lets 2 cores finish
   in 120 minutes, so the next cases or proofs must come with savings elsewhere (see
   its row in the measured results). The seven cases from `race_queue_timer` to
-  `same_end_abort_queued` came after that run and add about 83 s of CPU on the test
+  `same_end_abort_queued` came after that run and add about 76 s of CPU on the test
   build, and more on the coverage build. No 2-core run has been tried. The four test
   suites on coverage builds take about a third of the run. Building the lanes and
   `vy_sel6of16` as separate Verilator blocks was measured and rejected, because it made
