@@ -643,7 +643,11 @@ a header change and a strobe out of order a cycle before, in and after the mark 
 of a loading step-1 read, a strobe out of order on the first page, which leaves the
 job waiting, next to the mark, and the first beat of another read's page waiting in the
 mark cycle, which stays an input stall. They check the outcome, its cycle and the counters, that
-the other outcome fails, and that an event aim fails a mark one cycle off. The tests of
+the other outcome fails, and that an event aim fails a mark one cycle off. Another puts
+a loading job and a waiting job of a higher tag at the same wait limit, with the
+loading job marked one cycle before it is reached or in that cycle. The waiting job
+must expire in the turn the marked job gives up, or one cycle later, and a
+``CNT_TIMEOUT`` read in that cycle that sees the other count fails. The tests of
 ``test_flow_timing.py`` work through the examples of
 the Interface document for both rules and move E and Q, the port's ready, the number of
 jobs that end together, a decode packet that meets a status-only beat and a cancelled
