@@ -213,7 +213,8 @@ def run_case(name, binary, build_dir, args):
     env["PYTHONPATH"] = os.pathsep.join(filter(None, [str(MODEL_PATH), env.get("PYTHONPATH")]))
     command = [sys.executable, "-m", "vy_track_model.check", str(trace), "--blocks",
                str(case.get("blocks", BLOCKS)),
-               "--max-errors", str(args.max_errors)]
+               "--max-errors", str(args.max_errors),
+               *(f"--aim={name}={count}" for name, count in case.get("aims", {}).items())]
     code, output, check_seconds = run(command, args.timeout, work / "check.log", env)
     lines = [line.strip() for line in output.splitlines() if line.strip()]
     verdict = next((line for line in reversed(lines) if line.startswith("PASS")), "")
@@ -225,7 +226,7 @@ def run_case(name, binary, build_dir, args):
     if code == 0 and verdict:
         return True, f"{verdict[4:].strip()} (sim {sim_seconds:.0f} s, check {check_seconds:.0f} s)"
     reason = "timed out" if code is None else f"exit {code}"
-    mismatches = [line for line in lines if line.startswith("sample ")][:args.max_errors]
+    mismatches = [line for line in lines if line.startswith(("sample ", "aims missed"))][:args.max_errors]
     return False, f"checker {reason}: {'; '.join(mismatches) or tail(output, 3)}"
 
 

@@ -568,8 +568,9 @@ module tb_track
     end
   endtask
 
-  // Register lines: "w addr data", "r addr", "wr addr data raddr" (a write and a read
-  // at once), "poll addr mask value tries" and "delay max" for the channel delays
+  // Register lines: "w addr data", "r addr", "wr addr data raddr [after]" (a write and
+  // a read at once, or the read after that many cycles), "poll addr mask value tries"
+  // and "delay max" for the channel delays
   longint axil_last = -1;
 
   task automatic axil_write(logic [AxilAw-1:0] addr, logic [AxilDw-1:0] data);
@@ -612,10 +613,14 @@ module tb_track
           axil_read(addr, seen);
         end
         "wr": begin
-          void'($sscanf(line, "%s %h %h %h", op, addr, data, read_addr));
+          int unsigned after = 0;
+          void'($sscanf(line, "%s %h %h %h %d", op, addr, data, read_addr, after));
           fork
             axil_write(addr, data);
-            axil_read(read_addr, seen);
+            begin
+              repeat (after) @(negedge clk);
+              axil_read(read_addr, seen);
+            end
           join
         end
         "poll": begin

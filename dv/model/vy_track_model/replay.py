@@ -3,7 +3,7 @@
 from dataclasses import dataclass, field
 
 from .trace import IN_NAMES, OUT_NAMES, TraceError, read_trace
-from .tracker import Handshakes, Tracker
+from .tracker import RSP_DEPTH, Handshakes, Tracker
 
 # Handshake line of each channel, with its valid and ready bits in the IN and OUT lines
 CHANNELS = (("SENSE", "sense_tvalid", "sense_tready"), ("RES", "res_valid", "res_ready"),
@@ -25,11 +25,14 @@ class Result:
     errors: list = field(default_factory=list)
     counts: dict = field(default_factory=dict)
     total_errors: int = 0
+    log: list = None
 
 
 class Checker:
-    def __init__(self, blocks=2048):
+    def __init__(self, blocks=2048, log=False):
         self.model = Tracker(blocks)
+        if log:
+            self.model.log = []
         self.errors = []
         self.total = 0
 
@@ -86,6 +89,9 @@ class Checker:
             elif head is not None and rsp_data != head and reported_rsp != (head, rsp_data):
                 self.error(n, "lk_rsp_o", f"{head:x}", _hex(rsp_data))
                 reported_rsp = (head, rsp_data)
+            if (signals["lk_req_valid"] and not signals["lk_req_ready"] and "LKRSP" in lines
+                    and len(model.lookups) == RSP_DEPTH):
+                model.note("credit_return_blocked")
             if "LKRSP" in lines:
                 seen = lines["LKRSP"][0]
                 if not model.lookups:
@@ -118,7 +124,7 @@ class Checker:
         counts.update(model.counts)
         counts["samples"] = trace.end + 1
         return Result(ok=self.total == 0, errors=self.errors, counts=counts,
-                      total_errors=self.total)
+                      total_errors=self.total, log=model.log)
 
     def _check_handshakes(self, n, lines, signals):
         for kind, valid, ready in CHANNELS:
@@ -137,9 +143,9 @@ def _hex(value):
     return "none" if value is None else f"{value:x}"
 
 
-def check_trace(path, blocks=2048):
+def check_trace(path, blocks=2048, log=False):
     try:
         trace = read_trace(path)
     except (TraceError, OSError, UnicodeDecodeError) as exc:
         return Result(ok=False, errors=[f"trace: {exc}"], total_errors=1)
-    return Checker(blocks).run(trace)
+    return Checker(blocks, log).run(trace)

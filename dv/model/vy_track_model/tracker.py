@@ -75,9 +75,13 @@ class Tracker:
     def __init__(self, blocks=2048):
         self.blocks = blocks
         self.counts = Counter()
+        # Event log for the aims of a case, a list once someone asks for it
+        self.log = None
+        self.resets = -1
         self.reset()
 
     def reset(self):
+        self.resets += 1
         self.t = 0
         self.regs = dict(r.RESET)
         self.cfg = r.config_of(self.regs)
@@ -189,9 +193,11 @@ class Tracker:
         queue_level = len(self.queue)
 
         # Read execution
+        executed_read = None
         if self.read is not None and self.read[1] == t:
             self.r = (t + 1, *self.register(self.read[0]))
             self.counts["register_reads"] += 1
+            executed_read = self.read[0]
 
         # Slot of this cycle
         if self.valley_enters():
@@ -227,6 +233,7 @@ class Tracker:
         if hs.lkreq is not None:
             request = lookup_fields(hs.lkreq)
             self._bump(r.CNT_LOOKUPS)
+            self.note("lookup", block=request["block"], ptype=request["ptype"])
             self.lookups.append(Lookup(t, request, self._field(request["block"], request["ptype"])))
             self.counts["lookups"] += 1
         for lookup in self.lookups:
@@ -272,6 +279,11 @@ class Tracker:
             self.read = self.r = None
 
         # End of cycle
+        if self._irq_set & self._irq_clear:
+            self.note("irq_clear_meets_set", bits=self._irq_set & self._irq_clear)
+        if self._sweep_request:
+            taken = [name for name in ("sense", "res", "ev", "lkreq") if getattr(hs, name) is not None]
+            self.note("sweep_start", taken=taken)
         self.irq_status = (self.irq_status & ~self._irq_clear) | self._irq_set
         for address, amount in self._bumps.items():
             self.counters[address] = min(COUNTER_MAX, self.counters[address] + amount)
@@ -288,17 +300,27 @@ class Tracker:
             self.counts["sweeps"] += 1
         self.t += 1
         self.counts["cycles"] += 1
+        # A read that returned the value before an event of its own cycle
+        if self.log is not None and executed_read is not None:
+            if self.register(executed_read)[0] != self.r[1]:
+                self.log.append((self.resets, t, "read_meets_change", dict(address=executed_read)))
 
     # Operations
+
+    def note(self, kind, **fields):
+        if self.log is not None:
+            self.log.append((self.resets, self.t, kind, fields))
 
     def _enter(self, op):
         self.ops.append(op)
         self.counts["operations"] += 1
+        self.note("entry", op=op.kind, block=op.block, ptype=op.ptype)
 
     def _enter_firmware(self):
         write = self.write
         t = self.t
         self.fw_entered = True
+        self.note("firmware", accepted=write.accepted)
         if write.address == r.ALARM_POP:
             head = self.queue.popleft() if self.queue else None
             block, ptype = (head[0], head[1]) if head else (None, None)
@@ -351,6 +373,8 @@ class Tracker:
         cause = CAUSE_NONE
         if op.kind == "pop":
             field = replace(field, pending=0)
+            self.note("pop_clear", block=op.block, ptype=op.ptype,
+                      queued=any(entry[:2] == (op.block, op.ptype) for entry in self.queue))
         elif op.kind == "valley":
             field, cause = valley_update(field, op.data, cfg.gain, cfg.ofs_min, cfg.ofs_max)
             self.counts["valley_operations"] += 1
@@ -361,6 +385,8 @@ class Tracker:
         if cause != CAUSE_NONE:
             self._bump(r.CNT_ALARMS)
             self.counts["alarms"] += 1
+            self.note("alarm", block=op.block, ptype=op.ptype, level=queue_level,
+                      entered=queue_level < ALARM_DEPTH)
             if queue_level < ALARM_DEPTH:
                 self.queue.append((op.block, op.ptype, cause))
                 field = replace(field, pending=1)
@@ -404,6 +430,7 @@ class Tracker:
             if data & 3 in (1, 2):
                 response = r.SLVERR
         elif address in r.WRITE_MASK:
+            self.note("write", address=address, data=data, busy=busy)
             self._reg_updates[address] = r.store_value(address, data)
             if address == r.CTRL and data >> 8 & 1 and not busy:
                 self._sweep_request = True
