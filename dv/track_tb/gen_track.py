@@ -619,6 +619,115 @@ def scenario_table_traffic(stim, case, rng):
     return stim
 
 
+def scenario_table_race(stim, case, rng):
+    """Table window commands that enter next to a valley operation, a result or an erase
+    of their own block, lookups and window reads around their update, and a read and a
+    write of one register in the same cycle."""
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.add("sense", "pgaps", 100, 1)
+    enable(seg)
+    seg.w("GAIN", 8)
+    seg.wait_sweep()
+    block = 200
+    seg.w("TBL_BLOCK", block)
+    seg.add("axil", "delay", 0)
+    seg.add("axil", "mark", "ready")
+    ident = 0
+
+    # The lookup thread gives the beat that the other threads count from. Its marks
+    # are exact from 2 cycles on, and those of the register thread only once its
+    # access has its response.
+    def tick(label, after, delay=6):
+        nonlocal ident
+        seg.add("lk", "wait", after, delay)
+        seg.lk(lookup(block + 1, 0, 0, ident), 0)
+        seg.add("lk", "mark", label)
+        ident += 1
+
+    def soft_read(label, after):
+        seg.add("sense", "wait", after, 2)
+        # Beats follow without gaps, so the last one comes 5 cycles after beat 66
+        seg.read(block, 0, 1, [-20, -9, 4], valley_pages(rng, 1, 3), marks={66: label})
+
+    # A read command that waits one cycle for the valley operation of its own block,
+    # and holds off the event offered in the cycle it enters
+    soft_read("near_wait", "ready")
+    seg.add("axil", "wait", "near_wait", 9)
+    seg.w("TBL_CMD", 1)
+    seg.add("ev", "wait", "near_wait", 11)
+    seg.ev(event(block + 2, 0), 0)
+    seg.r("TBL_W0")
+    seg.add("axil", "mark", "waited")
+
+    # Read commands 2, 3 and 4 cycles after a result of the block, and one whose
+    # result is held off to the next cycle
+    previous = "waited"
+    for distance in (2, 3, 4):
+        tick(f"sees{distance}", previous)
+        seg.add("res", "wait", f"sees{distance}", 3)
+        seg.res(result(block, 0, 20 + distance), 0)
+        seg.add("axil", "wait", f"sees{distance}", 2 + distance)
+        seg.w("TBL_CMD", 1)
+        seg.r("TBL_W0")
+        seg.add("axil", "mark", f"seen{distance}")
+        previous = f"seen{distance}"
+    tick("misses", previous)
+    seg.add("axil", "wait", "misses", 2)
+    seg.w("TBL_CMD", 1)
+    seg.add("res", "wait", "misses", 3)
+    seg.res(result(block, 0, 90), 0)
+    seg.r("TBL_W0")
+    seg.add("axil", "mark", "missed")
+
+    # Window reads in cycles e+4 and e+5 of a read command, which return the window
+    # before and after the load
+    seg.w("TBL_W0", field(-50, 1, 2, 0, 1))
+    seg.w("TBL_W1", field(-51, 1, 2, 0, 1))
+    seg.add("axil", "wr", f"{REG['TBL_CMD']:x}", "1", f"{REG['TBL_W0']:x}", 4)
+    seg.add("axil", "wr", f"{REG['TBL_CMD']:x}", "1", f"{REG['TBL_W1']:x}", 5)
+    seg.add("axil", "mark", "loaded")
+
+    # A write command one cycle before the valley operation of its block, with a lookup
+    # in every cycle around them
+    seg.w("TBL_W0", field(31, 5, 1, 1, 0))
+    seg.w("TBL_W1", field(-7, 6, 3, 0, 0))
+    seg.w("TBL_W2", field(12, 7, 0, 1, 1))
+    seg.add("axil", "mark", "window")
+    soft_read("near_write", "window")
+    seg.add("axil", "wait", "near_write", 8)
+    seg.w("TBL_CMD", 2)
+    seg.add("lk", "wait", "near_write", 11)
+    for _ in range(6):
+        seg.lk(lookup(block, 0, 1, ident), 0)
+        ident += 1
+    seg.add("lk", "mark", "written")
+
+    # Write commands one cycle after a failed result and one cycle before an erase of
+    # the block, the erase held off by the command
+    tick("before", "written", 8)
+    seg.add("res", "wait", "before", 3)
+    seg.res(result(block, 0, failed=1), 0)
+    seg.add("axil", "wait", "before", 3)
+    seg.w("TBL_CMD", 2)
+    seg.table_read(block, 3)
+    seg.add("axil", "mark", "overwritten")
+    tick("erase", "overwritten")
+    seg.add("axil", "wait", "erase", 2)
+    seg.w("TBL_CMD", 2)
+    seg.add("ev", "wait", "erase", 3)
+    seg.ev(event(block), 0)
+    seg.table_read(block, 3)
+
+    # Reads of a register in the cycle a write changes it
+    seg.add("axil", "wr", f"{REG['GAIN']:x}", "5", f"{REG['GAIN']:x}")
+    seg.add("axil", "wr", f"{REG['TBL_BLOCK']:x}", f"{block + 1:x}", f"{REG['TBL_BLOCK']:x}")
+    seg.finish_after()
+    seg.all_registers()
+    return stim
+
+
 def full_load(seg, rng, blocks, items, ident=0, qlc=True):
     """Back-to-back traffic on every stream port."""
     for block in blocks:
@@ -765,6 +874,132 @@ def scenario_alarm_overflow(stim, case, rng):
     seg.finish_after()
     for block in range(1300, 1310):
         seg.table_read(block, 3)
+    seg.all_registers()
+    return stim
+
+
+def scenario_alarm_race(stim, case, rng):
+    """Pops, interrupt clears and register reads placed on the write-back cycles of
+    alarms, with the queue full, one short of full, and holding an older alarm of the
+    same field."""
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    enable(seg)
+    seg.w("IRQ_ENABLE", 0xF)
+    seg.wait_sweep()
+    seg.add("axil", "delay", 0)
+    seg.add("axil", "mark", "ready")
+    failed = {"block": 1}
+
+    def fail(label=None, block=None, ptype=0, after=None):
+        """A failed result offered in the cycle after mark + delay, or straight on."""
+        if after:
+            seg.add("res", "wait", *after)
+        if block is None:
+            block = failed["block"]
+            failed["block"] += 1
+        seg.res(result(block, ptype, failed=1), 0)
+        if label:
+            seg.add("res", "mark", label)
+
+    def at(label, delay):
+        seg.add("axil", "wait", label, delay)
+
+    # Marks of the streams are exact from 2 cycles on, and those of the register thread
+    # only once its access has its response, from about 4 cycles on
+
+    # Full queue, a pop entering in the write-back cycle of a new alarm
+    for _ in range(16):
+        fail(after=("ready", 2) if failed["block"] == 1 else None)
+    fail("drop_at_pop")
+    at("drop_at_pop", 3)
+    seg.add("axil", "wr", f"{REG['ALARM_POP']:x}", "0", f"{REG['ALARM_LEVEL']:x}")
+    seg.add("axil", "mark", "popped")
+
+    # Full again, the pop enters one cycle after the write-back
+    fail(after=("popped", 8))
+    fail("drop_before_pop")
+    at("drop_before_pop", 4)
+    seg.add("axil", "wr", f"{REG['ALARM_POP']:x}", "0", f"{REG['ALARM_HEAD']:x}")
+    seg.add("axil", "mark", "popped_late")
+
+    # Full again, overflow and counter reads on the write-back cycle of dropped alarms
+    fail(after=("popped_late", 8))
+    fail("ovf_clear")
+    at("ovf_clear", 3)
+    seg.w("IRQ_STATUS", 0x4)
+    seg.add("axil", "mark", "cleared")
+    fail("ovf_read", after=("cleared", 6))
+    at("ovf_read", 3)
+    seg.r("CNT_ALARM_OVF")
+    seg.add("axil", "mark", "read_ovf")
+    fail("alarms_read", after=("read_ovf", 6))
+    at("alarms_read", 3)
+    seg.r("CNT_ALARMS")
+    seg.add("axil", "mark", "read_alarms")
+
+    # The pop enters one cycle before the write-back and makes room
+    fail("room", after=("read_alarms", 6))
+    at("room", 2)
+    seg.w("ALARM_POP", 0)
+    seg.add("axil", "mark", "made_room")
+
+    # Empty the queue, then clear ALARM and INPUT_ERR as they are raised
+    at("made_room", 8)
+    for _ in range(16):
+        seg.w("ALARM_POP", 0)
+    seg.r("ALARM_LEVEL")
+    seg.add("axil", "mark", "empty")
+    fail("alarm_clear", block=40, after=("empty", 6))
+    at("alarm_clear", 3)
+    seg.w("IRQ_STATUS", 0x2)
+    seg.add("axil", "mark", "cleared_alarm")
+    seg.add("res", "wait", "cleared_alarm", 6)
+    seg.res(result(SWEEP + 5, 0, 10), 0)
+    seg.add("res", "mark", "bad_clear")
+    at("bad_clear", 3)
+    seg.w("IRQ_STATUS", 0x1)
+    seg.add("axil", "mark", "cleared_bad")
+    seg.add("res", "wait", "cleared_bad", 6)
+    seg.res(result(1, 3, 10), 0)
+    seg.add("res", "mark", "bad_read")
+    at("bad_read", 3)
+    seg.r("CNT_BAD")
+    at("bad_read", 6)
+    seg.r("CNT_RESULTS")
+    seg.add("res", "wait", "bad_read", 7)
+    seg.res(result(41, 1, 7), 0)
+    seg.add("res", "mark", "counted")
+    at("counted", 8)
+    seg.w("ALARM_POP", 0)
+
+    # An older alarm of the head's field is popped while a newer one waits, so the pop
+    # clears pending under the newer alarm. Then a pop of that newer alarm is followed
+    # by a third alarm of the field, whose pending bit stays.
+    block, ptype = 50, 1
+    seg.add("axil", "mark", "field")
+    fail("first", block=block, ptype=ptype, after=("field", 6))
+    fail("second", block=block, ptype=ptype, after=("first", 12))
+    at("second", 2)
+    seg.w("ALARM_POP", 0)
+    seg.add("axil", "mark", "popped_first")
+    seg.add("lk", "wait", "popped_first", 12)
+    seg.lk(lookup(block, ptype, 2, 1), 0)
+    seg.add("lk", "mark", "looked")
+    at("looked", 2)
+    seg.table_read(block, 3)
+    seg.r("ALARM_HEAD")
+    seg.add("axil", "mark", "head_read")
+    seg.add("lk", "wait", "head_read", 6)
+    seg.lk(lookup(block, ptype, 0, 2), 0)
+    seg.add("lk", "mark", "tick")
+    at("tick", 2)
+    seg.w("ALARM_POP", 0)
+    fail("third", block=block, ptype=ptype, after=("tick", 4))
+    seg.add("lk", "wait", "third", 8)
+    seg.lk(lookup(block, ptype, 2, 3), 0)
+    seg.finish_after()
+    seg.table_read(block, 3)
     seg.all_registers()
     return stim
 
@@ -1486,6 +1721,98 @@ def scenario_sweep_edges(stim, case, rng):
         seg.table_read(before, 3)
         seg.r("CNT_RESULTS")
         seg.r("CNT_EVENTS")
+    return stim
+
+
+def scenario_sweep_def_ofs(stim, case, rng):
+    """DEF_OFS written before the enable, one reset for each cycle of acceptance from
+    the last cycle of reset on, so the write reaches the reset sweep's last block, then
+    just reaches it and then just misses it."""
+    count = int(case["blocks"])
+    ident = 0
+    for k, at in enumerate(case.get("def_ofs_at", (0, 1, 2))):
+        seg = stim.segment(reset=1 + k)
+        seg.add("rsp", "high")
+        seg.add("axil", "delay", 0)
+        seg.add("axil", "at", at)
+        seg.w("DEF_OFS", bytes_of((k + 3, -k - 4, 2 * k + 5, -2 * k - 6)))
+        enable(seg, qlc=True)
+        for block in (count - 1, 0):
+            for ptype in range(4):
+                seg.lk(lookup(block, ptype, 1, ident), 0)
+                ident += 1
+        seg.finish_after(threads=("lk",))
+        seg.table_read(count - 1, 4)
+        seg.r("DEF_OFS")
+    return stim
+
+
+def scenario_sweep_command(stim, case, rng):
+    """CTRL.sweep written in the cycle of the last beat of a read, a result, an event and
+    a lookup, DEF_OFS written in the middle of a sweep, and CTRL.sweep and an interrupt
+    clear on and just after the write-back cycle of the last block."""
+    count = int(case.get("blocks", SWEEP))
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.add("sense", "pgaps", 100, 1)
+    enable(seg)
+    seg.w("IRQ_ENABLE", 0xF)
+    seg.wait_sweep()
+    seg.add("axil", "delay", 0)
+    seg.add("axil", "mark", "ready")
+    sweep = CTRL_ENABLE | CTRL_SWEEP
+    # The sweep started by a write that executes in x has its last block in x+Blocks and
+    # that block's write-back in x+Blocks+4
+    end = count + 4
+    middle = count // 2
+    ident = 0
+
+    def step0_read(block, label, after):
+        seg.add("sense", "wait", after, 2)
+        seg.page(sense_user(block, 1, 0, 0, 9), pages_from_counts(rng, [])[0], marks={66: label})
+
+    def offer_at(label, delay, **items):
+        nonlocal ident
+        for thread, word in items.items():
+            seg.add(thread, "wait", label, delay)
+            getattr(seg, thread)(word, 0)
+        seg.add("lk", "wait", label, delay)
+        for block in (0, 0, middle - 1, middle, count - 1):
+            seg.lk(lookup(block, 1, 2, ident), 0)
+            ident += 1
+
+    # Sweep written in x, the cycle of the last beat, a result and a lookup, and written
+    # again in the write-back cycle of its last block, where it is ignored
+    step0_read(0, "first", "ready")
+    seg.add("axil", "wait", "first", 4)
+    seg.w("CTRL", sweep)
+    offer_at("first", 5, res=result(0, 1, 33))
+    seg.add("axil", "wait", "first", 5 + end - 1)
+    seg.add("axil", "wr", f"{REG['CTRL']:x}", f"{sweep:x}", f"{REG['STATUS']:x}")
+    seg.add("axil", "mark", "ignored")
+
+    # Sweep written in the cycle of an erase, with DEF_OFS changed half way, and written
+    # again one cycle after the write-back of its last block, where it starts a sweep
+    step0_read(0, "second", "ignored")
+    seg.add("axil", "wait", "second", 4)
+    seg.w("CTRL", sweep)
+    offer_at("second", 5, ev=event(0))
+    seg.add("axil", "wait", "second", 5 + middle + 2)
+    seg.w("DEF_OFS", bytes_of((-9, 10, -11, 12)))
+    seg.add("axil", "wait", "second", 5 + end)
+    seg.w("CTRL", sweep)
+
+    # SWEEP_DONE cleared ahead of the third sweep's end and again in its write-back cycle
+    seg.add("axil", "wait", "second", 5 + end + middle)
+    seg.w("IRQ_STATUS", 0x8)
+    seg.add("axil", "wait", "second", 5 + 2 * end)
+    seg.w("IRQ_STATUS", 0x8)
+    seg.r("IRQ_STATUS")
+    seg.finish_after()
+    for block in (0, middle - 1, middle, count - 1):
+        seg.table_read(block, 3)
+    seg.all_registers()
     return stim
 
 

@@ -105,6 +105,14 @@ def def_ofs_at_sweep_end(log, distance):
                if fields["address"] == r.DEF_OFS and (segment, t - distance) in ends)
 
 
+def def_ofs_splits_sweep(log):
+    """DEF_OFS writes that reach one sweep block and miss the one before it."""
+    sweeps = {(segment, t) for segment, t, fields in log.kinds["entry"] if fields["op"] == "sweep"}
+    return sum(1 for segment, t, fields in log.kinds["write"]
+               if fields["address"] == r.DEF_OFS and (segment, t - 2) in sweeps
+               and (segment, t - 3) in sweeps)
+
+
 def sweep_write_at_end(log, distance):
     ends = set(log.last_sweep_entries())
     return sum(1 for segment, t, fields in log.kinds["write"]
@@ -136,6 +144,7 @@ AIMS = {
     "firmware_after_valley": firmware_after_valley,
     "def_ofs_reaches_sweep_end": lambda log: def_ofs_at_sweep_end(log, 2),
     "def_ofs_misses_sweep_end": lambda log: def_ofs_at_sweep_end(log, 3),
+    "def_ofs_splits_sweep": def_ofs_splits_sweep,
     "sweep_write_at_last_write_back": lambda log: sweep_write_at_end(log, 4),
     "sweep_write_after_last_write_back": lambda log: sweep_write_at_end(log, 5),
     "credit_return_blocked": lambda log: len(log.kinds["credit_return_blocked"]),
