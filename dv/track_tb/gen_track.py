@@ -1109,6 +1109,65 @@ def scenario_sense_errors(stim, case, rng):
     return stim
 
 
+def scenario_count_race(stim, case, rng):
+    """Counter reads and INPUT_ERR clears that execute in the cycle their counter or bit
+    changes: a read counted, a read dropped, two reads dropped at once, a lookup and an
+    event."""
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.add("sense", "pgaps", 100, 1)
+    enable(seg)
+    seg.w("IRQ_ENABLE", 0x1)
+    seg.wait_sweep()
+    seg.add("axil", "delay", 0)
+    seg.add("axil", "mark", "ready")
+    block = 1450
+    user = sense_user
+
+    def pages(n):
+        return pages_from_counts(rng, [int(c) for c in rng.integers(10, 2000, max(n - 1, 0))])
+
+    def after(label, delay, *lines):
+        seg.add("axil", "wait", label, delay)
+        for line in lines:
+            line()
+        seg.add("axil", "mark", f"{label}_done")
+        seg.add("sense", "wait", f"{label}_done", 6)
+
+    seg.add("sense", "wait", "ready", 2)
+    # Beats follow without gaps. A read is counted, and a drop is seen, in the cycle
+    # after the beat that ends it or shows the fault.
+    seg.page(user(block, 0, 0, 0, 5), pages(1)[0], marks={60: "counted"})
+    after("counted", 11, lambda: seg.r("CNT_READS"))
+    seg.page(user(block, 0, 1, 0, -12), pages(1)[0], beats=40, last_at=39, marks={30: "short"})
+    after("short", 9, lambda: seg.w("IRQ_STATUS", 0x1))
+    seg.page(user(block, 0, 1, 0, -12), pages(1)[0], beats=40, last_at=39, marks={30: "dropped"})
+    after("dropped", 9, lambda: seg.r("CNT_DROPS"))
+    strobes = pages(2)
+    seg.page(user(block, 1, 2, 0, -24), strobes[0])
+    seg.page(user(block, 1, 2, 1, -16), strobes[1], marks={66: "cut"})
+    seg.page(user(block, 1, 3, 0, -24), pages(1)[0])
+    after("cut", 6, lambda: seg.r("CNT_DROPS"), lambda: seg.r("CNT_DROPS"))
+    seg.read(block + 1, 2, 1, [-12, 0, 12], pages(3))
+
+    # A lookup and an event in the cycle their counter read executes
+    seg.add("lk", "wait", "cut_done", 8)
+    seg.lk(lookup(block, 1, 2, 0), 0)
+    seg.add("lk", "mark", "looked")
+    seg.add("axil", "wait", "looked", 7)
+    seg.r("CNT_LOOKUPS")
+    seg.add("lk", "wait", "looked", 8)
+    seg.lk(lookup(block, 1, 2, 1), 0)
+    seg.add("ev", "wait", "looked", 16)
+    seg.ev(event(block, 0), 0)
+    seg.add("axil", "wait", "looked", 15)
+    seg.r("CNT_EVENTS")
+    seg.finish_after()
+    seg.all_registers()
+    return stim
+
+
 def scenario_sense_stalls(stim, case, rng):
     """Reads held up in the middle by a disable, a sweep and a change of the page-type count."""
     seg = stim.segment()
