@@ -1446,6 +1446,8 @@ def scenario_closed_loop(stim, case, rng):
     result of that hard read."""
     blocks = [int(b) for b in case["track_blocks"]]
     snrs = [float(s) for s in case["snr"]]
+    # Step of the soft reads, by retention step in turn
+    soft_steps = [int(step) for step in case.get("soft_steps", (2,))]
     ctrl = CTRL_ENABLE | CTRL_QLC
     port = ModelPort(int(case.get("blocks", SWEEP)), ctrl)
     seg = stim.segment()
@@ -1476,17 +1478,18 @@ def scenario_closed_loop(stim, case, rng):
             voltage = chan.voltage(cells["states"], cells["noise"], retention)
 
             # Soft read
+            step = soft_steps[(retention - 1) % len(soft_steps)]
             if cells["result"]:
                 seg.add("lk", "wait", cells["result"], 4)
-            request = lookup(block, ptype, 2, ident)
-            offsets = response_offsets(port.lookup(request), 2)
+            request = lookup(block, ptype, step, ident)
+            offsets = response_offsets(port.lookup(request), step)
             seg.lk(request)
             seg.add("lk", "mark", f"soft_lk{k}")
             pages = [chan.strobe(voltage, o) for o in offsets]
-            port.read([sense_user(block, ptype, 2, s, o) for s, o in enumerate(offsets)], pages)
+            port.read([sense_user(block, ptype, step, s, o) for s, o in enumerate(offsets)], pages)
             port.idle(9)
             seg.add("sense", "wait", f"soft_lk{k}", 1)
-            seg.read(block, ptype, 2, offsets, pages)
+            seg.read(block, ptype, step, offsets, pages)
             seg.add("sense", "mark", f"soft{k}")
             ident += 1
 
