@@ -87,10 +87,16 @@ def op_then_table_write(log):
                if entry["op"] == "table_write" and log.entries(segment, t - 1, block=entry["block"]))
 
 
-def lookup_after_firmware(log, distance):
+# Lookups and operations next to each other on one block
+def lookup_after(log, ops, distance):
     return sum(1 for segment, t, entry in log.kinds["entry"]
-               if entry["op"] in ("table_write", "pop") and entry["block"] is not None
+               if entry["op"] in ops and entry["block"] is not None
                and log.find(segment, t + distance, "lookup", block=entry["block"]))
+
+
+def op_then_op(log, first, second):
+    return sum(1 for segment, t, entry in log.kinds["entry"]
+               if entry["op"] == first and log.entries(segment, t + 1, ops=(second,), block=entry["block"]))
 
 
 def firmware_after_valley(log):
@@ -149,7 +155,12 @@ AIMS = {
     "sweep_write_after_last_write_back": lambda log: sweep_write_at_end(log, 5),
     "credit_return_blocked": lambda log: len(log.kinds["credit_return_blocked"]),
     **{f"table_read_sees_{d}": (lambda log, d=d: table_read_sees(log, d)) for d in range(1, 5)},
-    **{f"lookup_{d}_after_firmware": (lambda log, d=d: lookup_after_firmware(log, d)) for d in (3, 4)},
+    **{f"lookup_{d}_after_{name}": (lambda log, d=d, ops=ops: lookup_after(log, ops, d))
+       for d in (3, 4) for name, ops in (("firmware", ("table_write", "pop")), ("valley", ("valley",)),
+                                         ("result", ("result",)), ("erase", ("erase",)))},
+    **{f"{first}_then_{second}": (lambda log, first=first, second=second: op_then_op(log, first, second))
+       for first in ("valley", "result", "erase") for second in ("valley", "result", "erase")
+       if first != second},
     **{f"sweep_start_with_{name}": (lambda log, name=name: sweep_start_with(log, name))
        for name in ("sense", "res", "ev", "lkreq")},
     **{f"irq_clear_meets_{name}": (lambda log, bit=bit: irq_clear_meets(log, bit))
