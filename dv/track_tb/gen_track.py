@@ -555,12 +555,12 @@ def scenario_erase_adjacent(stim, case, rng):
     # Erase between two results, and results in the cycles on either side of an erase
     for offset in range(4):
         block = 1020 + offset
-        seg.add("res", "wait", f"round{3}", 60 + offset * 30)
+        seg.add("res", "wait", "round4", 60 + offset * 30)
         seg.res(result(block, 0, 0, failed=1), 0)
         seg.res(result(block, 0, 50), 0)
-        seg.add("ev", "wait", f"round{3}", 61 + offset * 30 + offset % 2)
+        seg.add("ev", "wait", "round4", 61 + offset * 30 + offset % 2)
         seg.add("ev", "s", f"{event(block):x}", 0)
-        seg.add("lk", "wait", f"round{3}", 56 + offset * 30)
+        seg.add("lk", "wait", "round4", 56 + offset * 30)
         for _ in range(12):
             seg.lk(lookup(block, 0, 0, ident), 0)
             ident += 1
