@@ -522,6 +522,76 @@ def scenario_thresholds(stim, case, rng):
     return stim
 
 
+def scenario_config_race(stim, case, rng):
+    """Configuration writes that execute 2 and 3 cycles after the entry of a valley
+    operation, a result and an erase, and 1 and 2 cycles after a lookup, so each one
+    just reaches one operation or lookup and just misses another."""
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.add("sense", "pgaps", 100, 1)
+    enable(seg, qlc=True)
+    seg.w("GAIN", 1)
+    seg.w("OFS_LIMIT", limits(-100, 100))
+    seg.wait_sweep()
+    seg.add("axil", "delay", 0)
+    seg.add("axil", "mark", "ready")
+    block = 320
+    ident = 0
+
+    def then(label, delay, name, value):
+        seg.add("axil", "wait", label, delay)
+        seg.w(name, value)
+        seg.add("axil", "mark", f"{label}_set")
+
+    # GAIN against valley operations. A read's valley operation enters 10 cycles after
+    # beat 66 of its last page, so a write that executes 2 cycles after that reaches it.
+    seg.add("sense", "wait", "ready", 2)
+    seg.read(block, 0, 1, [-40, -30, -20], valley_pages(rng, 0, 3), marks={66: "gain_up"})
+    then("gain_up", 11, "GAIN", 3)
+    seg.add("sense", "wait", "gain_up_set", 6)
+    seg.read(block + 1, 0, 1, [-40, -30, -20], valley_pages(rng, 0, 3), marks={66: "gain_down"})
+    then("gain_down", 12, "GAIN", 1)
+
+    # ALPHA against two results, and DEF_OFS against two erases, in consecutive cycles
+    seg.add("res", "wait", "gain_down_set", 6)
+    seg.res(result(block + 2, 1, 100), 0)
+    seg.add("res", "mark", "alpha")
+    seg.res(result(block + 3, 1, 100), 0)
+    then("alpha", 2, "ALPHA", 0)
+    seg.add("ev", "wait", "alpha_set", 6)
+    seg.ev(event(block + 4), 0)
+    seg.add("ev", "mark", "def_ofs")
+    seg.ev(event(block + 5), 0)
+    then("def_ofs", 2, "DEF_OFS", bytes_of((7, -8, 9, -10)))
+
+    # CTRL.qlc cleared against two results of page type 3
+    seg.add("res", "wait", "def_ofs_set", 6)
+    seg.res(result(block + 6, 3, 10), 0)
+    seg.add("res", "mark", "qlc")
+    seg.res(result(block + 7, 3, 10), 0)
+    then("qlc", 2, "CTRL", CTRL_ENABLE)
+
+    # OFS_STEP1 and CTRL.qlc against lookups in every cycle
+    seg.add("lk", "wait", "qlc_set", 6)
+    seg.lk(lookup(block, 3, 1, ident), 0)
+    seg.add("lk", "mark", "step")
+    for ident in range(ident + 1, ident + 8):
+        seg.lk(lookup(block, 3, 1, ident), 0)
+    then("step", 3, "OFS_STEP1", bytes_of((-30, 1, 30)))
+    seg.add("lk", "wait", "step_set", 6)
+    seg.lk(lookup(block, 3, 1, ident + 1), 0)
+    seg.add("lk", "mark", "qlc_on")
+    for ident in range(ident + 2, ident + 9):
+        seg.lk(lookup(block, 3, 1, ident), 0)
+    then("qlc_on", 3, "CTRL", CTRL_ENABLE | CTRL_QLC)
+    seg.finish_after()
+    for offset in range(8):
+        seg.table_read(block + offset, 4)
+    seg.all_registers()
+    return stim
+
+
 def scenario_erase_adjacent(stim, case, rng):
     """Erase, result and valley updates of one block in adjacent cycles, under a lookup a cycle."""
     seg = stim.segment()
@@ -950,7 +1020,20 @@ def scenario_alarm_race(stim, case, rng):
         seg.w("ALARM_POP", 0)
     seg.r("ALARM_LEVEL")
     seg.add("axil", "mark", "empty")
-    fail("alarm_clear", block=40, after=("empty", 6))
+
+    # A pop of the empty queue in the write-back cycle of an alarm removes nothing, and
+    # a pop of a one-entry queue in that cycle removes only the older alarm
+    fail("empty_pop", block=39, after=("empty", 6))
+    at("empty_pop", 3)
+    seg.add("axil", "wr", f"{REG['ALARM_POP']:x}", "0", f"{REG['ALARM_HEAD']:x}", 1)
+    seg.r("ALARM_LEVEL")
+    seg.add("axil", "mark", "popped_empty")
+    fail("at_pop", block=38, after=("popped_empty", 6))
+    at("at_pop", 3)
+    seg.w("ALARM_POP", 0)
+    seg.r("ALARM_HEAD")
+    seg.add("axil", "mark", "popped_one")
+    fail("alarm_clear", block=40, after=("popped_one", 6))
     at("alarm_clear", 3)
     seg.w("IRQ_STATUS", 0x2)
     seg.add("axil", "mark", "cleared_alarm")
@@ -971,6 +1054,7 @@ def scenario_alarm_race(stim, case, rng):
     seg.res(result(41, 1, 7), 0)
     seg.add("res", "mark", "counted")
     at("counted", 8)
+    seg.w("ALARM_POP", 0)
     seg.w("ALARM_POP", 0)
 
     # An older alarm of the head's field is popped while a newer one waits, so the pop

@@ -11,6 +11,7 @@ REGISTER_NAMES.update({address: f"TBL_W{p}" for p, address in enumerate(r.TBL_W)
 IRQ_NAMES = {r.IRQ_INPUT_ERR: "input_err", r.IRQ_ALARM: "alarm", r.IRQ_ALARM_OVF: "alarm_ovf",
              r.IRQ_SWEEP_DONE: "sweep_done"}
 FIELD_OPS = ("valley", "result", "erase", "table_write", "pop")
+OPERATIONS = FIELD_OPS + ("event", "table_read")
 
 
 class Log:
@@ -49,6 +50,16 @@ def alarm_dropped_at_pop(log):
 def alarm_dropped_before_pop(log):
     return sum(1 for segment, t, alarm in log.kinds["alarm"]
                if not alarm["entered"] and log.pops(segment, t + 1))
+
+
+def alarm_enters_at_pop(log):
+    return sum(1 for segment, t, alarm in log.kinds["alarm"] if alarm["entered"] and log.pops(segment, t))
+
+
+def empty_pop_meets_alarm(log):
+    return sum(1 for segment, t, alarm in log.kinds["alarm"]
+               if alarm["entered"] and alarm["level"] == 0
+               and log.find(segment, t, "entry", op="pop", block=None))
 
 
 def alarm_enters_after_pop(log):
@@ -104,6 +115,19 @@ def firmware_after_valley(log):
                if t == fields["accepted"] + 2 and log.entries(segment, t - 1, ops=("valley",)))
 
 
+# Configuration writes against the operations and lookups in flight
+def write_meets(log, address, kind, distance):
+    hits = 0
+    for segment, t, fields in log.kinds["write"]:
+        if fields["address"] != address:
+            continue
+        if kind == "lookup":
+            hits += bool(log.find(segment, t - distance, "lookup"))
+        else:
+            hits += bool(log.entries(segment, t - distance, ops=OPERATIONS))
+    return hits
+
+
 # Sweeps
 def def_ofs_at_sweep_end(log, distance):
     ends = set(log.last_sweep_entries())
@@ -142,6 +166,8 @@ AIMS = {
     "alarm_dropped_at_pop": alarm_dropped_at_pop,
     "alarm_dropped_before_pop": alarm_dropped_before_pop,
     "alarm_enters_after_pop": alarm_enters_after_pop,
+    "alarm_enters_at_pop": alarm_enters_at_pop,
+    "empty_pop_meets_alarm": empty_pop_meets_alarm,
     "pop_clears_newer_alarm": pop_clears_newer_alarm,
     "alarm_after_pop_clear": alarm_after_pop_clear,
     "table_read_misses_next": table_read_misses_next,
@@ -165,6 +191,12 @@ AIMS = {
        for name in ("sense", "res", "ev", "lkreq")},
     **{f"irq_clear_meets_{name}": (lambda log, bit=bit: irq_clear_meets(log, bit))
        for bit, name in IRQ_NAMES.items()},
+    # A write executing in x reaches operations entered in x-2 and lookups of x-1 on
+    **{f"write_{name}_{verb}_{kind}": (lambda log, address=address, kind=kind, distance=distance:
+                                       write_meets(log, address, kind, distance))
+       for address, name in REGISTER_NAMES.items() if address in r.WRITE_MASK
+       for kind, reach, miss in (("op", 2, 3), ("lookup", 1, 2))
+       for verb, distance in (("reaches", reach), ("misses", miss))},
     **{f"read_meets_{name}": (lambda log, address=address: read_meets(log, address))
        for address, name in REGISTER_NAMES.items()},
 }
