@@ -950,8 +950,9 @@ def scenario_alarm_overflow(stim, case, rng):
 
 def scenario_alarm_race(stim, case, rng):
     """Pops, interrupt clears and register reads placed on the write-back cycles of
-    alarms, with the queue full, one short of full, and holding an older alarm of the
-    same field."""
+    alarms, with the queue full, one short of full, empty, holding one entry, and
+    holding an older alarm of the same field. Lookups, head reads and status reads
+    after each one show where every alarm went."""
     seg = stim.segment()
     seg.add("rsp", "high")
     enable(seg)
@@ -959,46 +960,62 @@ def scenario_alarm_race(stim, case, rng):
     seg.wait_sweep()
     seg.add("axil", "delay", 0)
     seg.add("axil", "mark", "ready")
-    failed = {"block": 1}
+    state = {"block": 1, "ident": 0}
 
+    # Marks of the streams are exact from 2 cycles on, and those of the register thread
+    # only once its access has its response, from about 4 cycles on
     def fail(label=None, block=None, ptype=0, after=None):
-        """A failed result offered in the cycle after mark + delay, or straight on."""
+        """A failed result, offered at mark + delay or straight on."""
         if after:
             seg.add("res", "wait", *after)
         if block is None:
-            block = failed["block"]
-            failed["block"] += 1
+            block = state["block"]
+            state["block"] += 1
         seg.res(result(block, ptype, failed=1), 0)
         if label:
             seg.add("res", "mark", label)
+        return block
 
     def at(label, delay):
         seg.add("axil", "wait", label, delay)
 
-    # Marks of the streams are exact from 2 cycles on, and those of the register thread
-    # only once its access has its response, from about 4 cycles on
+    def look(label, delay, *blocks, ptype=0):
+        """Lookups whose pending bits show whether an alarm entered or was cleared."""
+        seg.add("lk", "wait", label, delay)
+        for block in blocks:
+            seg.lk(lookup(block, ptype, 0, state["ident"]), 0)
+            state["ident"] += 1
+
+    def status(label):
+        for name in ("ALARM_LEVEL", "ALARM_HEAD", "CNT_ALARMS", "CNT_ALARM_OVF", "IRQ_STATUS"):
+            seg.r(name)
+        seg.w("IRQ_STATUS", 0xF)
+        seg.add("axil", "mark", label)
 
     # Full queue, a pop entering in the write-back cycle of a new alarm
     for _ in range(16):
-        fail(after=("ready", 2) if failed["block"] == 1 else None)
-    fail("drop_at_pop")
+        fail(after=("ready", 2) if state["block"] == 1 else None)
+    dropped = fail("drop_at_pop")
     at("drop_at_pop", 3)
     seg.add("axil", "wr", f"{REG['ALARM_POP']:x}", "0", f"{REG['ALARM_LEVEL']:x}")
-    seg.add("axil", "mark", "popped")
+    look("drop_at_pop", 8, dropped)
+    look("drop_at_pop", 12, 1)
+    status("popped")
 
     # Full again, the pop enters one cycle after the write-back
-    fail(after=("popped", 8))
-    fail("drop_before_pop")
+    fail(after=("popped", 6))
+    dropped = fail("drop_before_pop")
     at("drop_before_pop", 4)
     seg.add("axil", "wr", f"{REG['ALARM_POP']:x}", "0", f"{REG['ALARM_HEAD']:x}")
-    seg.add("axil", "mark", "popped_late")
+    look("drop_before_pop", 8, dropped)
+    status("popped_late")
 
     # Full again, overflow and counter reads on the write-back cycle of dropped alarms
-    fail(after=("popped_late", 8))
+    fail(after=("popped_late", 6))
     fail("ovf_clear")
     at("ovf_clear", 3)
     seg.w("IRQ_STATUS", 0x4)
-    seg.add("axil", "mark", "cleared")
+    status("cleared")
     fail("ovf_read", after=("cleared", 6))
     at("ovf_read", 3)
     seg.r("CNT_ALARM_OVF")
@@ -1009,14 +1026,15 @@ def scenario_alarm_race(stim, case, rng):
     seg.add("axil", "mark", "read_alarms")
 
     # The pop enters one cycle before the write-back and makes room
-    fail("room", after=("read_alarms", 6))
+    entered = fail("room", after=("read_alarms", 6))
     at("room", 2)
     seg.w("ALARM_POP", 0)
-    seg.add("axil", "mark", "made_room")
+    look("room", 8, entered)
+    status("made_room")
 
-    # Empty the queue, then clear ALARM and INPUT_ERR as they are raised
-    at("made_room", 8)
+    # Empty the queue, reading the head before each pop
     for _ in range(16):
+        seg.r("ALARM_HEAD")
         seg.w("ALARM_POP", 0)
     seg.r("ALARM_LEVEL")
     seg.add("axil", "mark", "empty")
@@ -1026,23 +1044,25 @@ def scenario_alarm_race(stim, case, rng):
     fail("empty_pop", block=39, after=("empty", 6))
     at("empty_pop", 3)
     seg.add("axil", "wr", f"{REG['ALARM_POP']:x}", "0", f"{REG['ALARM_HEAD']:x}", 1)
-    seg.r("ALARM_LEVEL")
-    seg.add("axil", "mark", "popped_empty")
+    look("empty_pop", 12, 39)
+    status("popped_empty")
     fail("at_pop", block=38, after=("popped_empty", 6))
     at("at_pop", 3)
     seg.w("ALARM_POP", 0)
-    seg.r("ALARM_HEAD")
-    seg.add("axil", "mark", "popped_one")
+    look("at_pop", 12, 38, 39)
+    status("popped_one")
+
+    # ALARM and INPUT_ERR cleared as they are raised, and counters read as they change
     fail("alarm_clear", block=40, after=("popped_one", 6))
     at("alarm_clear", 3)
     seg.w("IRQ_STATUS", 0x2)
-    seg.add("axil", "mark", "cleared_alarm")
+    status("cleared_alarm")
     seg.add("res", "wait", "cleared_alarm", 6)
     seg.res(result(SWEEP + 5, 0, 10), 0)
     seg.add("res", "mark", "bad_clear")
     at("bad_clear", 3)
     seg.w("IRQ_STATUS", 0x1)
-    seg.add("axil", "mark", "cleared_bad")
+    status("cleared_bad")
     seg.add("res", "wait", "cleared_bad", 6)
     seg.res(result(1, 3, 10), 0)
     seg.add("res", "mark", "bad_read")
@@ -1054,8 +1074,9 @@ def scenario_alarm_race(stim, case, rng):
     seg.res(result(41, 1, 7), 0)
     seg.add("res", "mark", "counted")
     at("counted", 8)
-    seg.w("ALARM_POP", 0)
-    seg.w("ALARM_POP", 0)
+    for _ in range(2):
+        seg.r("ALARM_HEAD")
+        seg.w("ALARM_POP", 0)
 
     # An older alarm of the head's field is popped while a newer one waits, so the pop
     # clears pending under the newer alarm. Then a pop of that newer alarm is followed
@@ -1067,21 +1088,18 @@ def scenario_alarm_race(stim, case, rng):
     at("second", 2)
     seg.w("ALARM_POP", 0)
     seg.add("axil", "mark", "popped_first")
-    seg.add("lk", "wait", "popped_first", 12)
-    seg.lk(lookup(block, ptype, 2, 1), 0)
+    look("popped_first", 12, block, ptype=ptype)
     seg.add("lk", "mark", "looked")
     at("looked", 2)
     seg.table_read(block, 3)
     seg.r("ALARM_HEAD")
     seg.add("axil", "mark", "head_read")
-    seg.add("lk", "wait", "head_read", 6)
-    seg.lk(lookup(block, ptype, 0, 2), 0)
+    look("head_read", 6, block + 1)
     seg.add("lk", "mark", "tick")
     at("tick", 2)
     seg.w("ALARM_POP", 0)
     fail("third", block=block, ptype=ptype, after=("tick", 4))
-    seg.add("lk", "wait", "third", 8)
-    seg.lk(lookup(block, ptype, 2, 3), 0)
+    look("third", 8, block, ptype=ptype)
     seg.finish_after()
     seg.table_read(block, 3)
     seg.all_registers()
@@ -1938,21 +1956,29 @@ def scenario_sweep_command(stim, case, rng):
     seg.add("axil", "wr", f"{REG['CTRL']:x}", f"{sweep:x}", f"{REG['STATUS']:x}")
     seg.add("axil", "mark", "ignored")
 
-    # Sweep written in the cycle of an erase, with DEF_OFS changed half way, and written
-    # again one cycle after the write-back of its last block, where it starts a sweep
+    # Sweep written in the cycle of an erase, with DEF_OFS changed half way, so that it
+    # reaches block middle and not the one before, which the lookups held during the
+    # sweep and the table reads after it show
     step0_read(0, "second", "ignored")
     seg.add("axil", "wait", "second", 4)
     seg.w("CTRL", sweep)
     offer_at("second", 5, ev=event(0))
     seg.add("axil", "wait", "second", 5 + middle + 2)
     seg.w("DEF_OFS", bytes_of((-9, 10, -11, 12)))
-    seg.add("axil", "wait", "second", 5 + end)
-    seg.w("CTRL", sweep)
+    seg.add("axil", "wait", "second", 5 + end + 1)
+    for block in (middle - 1, middle):
+        seg.table_read(block, 3)
 
-    # SWEEP_DONE cleared ahead of the third sweep's end and again in its write-back cycle
-    seg.add("axil", "wait", "second", 5 + end + middle)
+    # A sweep written again one cycle after the write-back of the last block, where it
+    # starts a new sweep, and SWEEP_DONE cleared ahead of that sweep's end and again in
+    # its write-back cycle
+    seg.w("CTRL", sweep)
+    seg.add("axil", "mark", "third")
+    seg.add("axil", "wait", "third", end + 1)
+    seg.w("CTRL", sweep)
+    seg.add("axil", "wait", "third", end + 1 + middle)
     seg.w("IRQ_STATUS", 0x8)
-    seg.add("axil", "wait", "second", 5 + 2 * end)
+    seg.add("axil", "wait", "third", 2 * end + 1)
     seg.w("IRQ_STATUS", 0x8)
     seg.r("IRQ_STATUS")
     seg.finish_after()
