@@ -153,20 +153,53 @@ module tb_track
     if (!(axil_arvalid && !axil_arready)) araddr_junk <= AxilAw'(noise());
   end
 
-  // Cycles in which an idle payload changed under junk, reported as a cover point
-  longint junk_changes = 0;
+  // Cycles in which each unused input changed under junk, reported as cover points
+  localparam int unsigned JunkPoints = 10;
+  string junk_names[JunkPoints] = '{
+      "junk_on_idle_sense",
+      "junk_on_idle_result",
+      "junk_on_idle_event",
+      "junk_on_idle_lookup",
+      "junk_on_idle_awaddr",
+      "junk_on_idle_wdata",
+      "junk_on_idle_araddr",
+      "junk_on_wstrb",
+      "junk_on_result_step",
+      "junk_on_address_low_bits"
+  };
+  longint junk_hits[JunkPoints] = '{default: 0};
   logic [SenseW-1:0] idle_sense_q;
   logic [ResultW-1:0] idle_res_q;
+  logic [EventW-1:0] idle_ev_q;
+  logic [LkReqW-1:0] idle_lk_req_q;
+  logic [AxilAw-1:0] idle_awaddr_q;
   logic [AxilDw-1:0] idle_wdata_q;
+  logic [AxilAw-1:0] idle_araddr_q;
+  logic [3:0] idle_wstrb_q;
 
   always @(posedge clk) begin
-    if (junk != 0 && ((!sense_tvalid && dut_sense != idle_sense_q) ||
-                      (!res_valid && dut_res != idle_res_q) ||
-                      (!axil_wvalid && dut_wdata != idle_wdata_q)))
-      junk_changes++;
-    idle_sense_q <= dut_sense;
-    idle_res_q   <= dut_res;
-    idle_wdata_q <= dut_wdata;
+    if (junk != 0) begin
+      if (!sense_tvalid && dut_sense != idle_sense_q) junk_hits[0]++;
+      if (!res_valid && dut_res != idle_res_q) junk_hits[1]++;
+      if (!ev_valid && dut_ev != idle_ev_q) junk_hits[2]++;
+      if (!lk_req_valid && dut_lk_req != idle_lk_req_q) junk_hits[3]++;
+      if (!axil_awvalid && dut_awaddr != idle_awaddr_q) junk_hits[4]++;
+      if (!axil_wvalid && dut_wdata != idle_wdata_q) junk_hits[5]++;
+      if (!axil_arvalid && dut_araddr != idle_araddr_q) junk_hits[6]++;
+      if (dut_wstrb != idle_wstrb_q) junk_hits[7]++;
+      if (res_valid && dut_res[ResStepLsb+:ResStepW] != res[ResStepLsb+:ResStepW]) junk_hits[8]++;
+      if ((axil_awvalid && dut_awaddr[1:0] != axil_awaddr[1:0]) ||
+          (axil_arvalid && dut_araddr[1:0] != axil_araddr[1:0]))
+        junk_hits[9]++;
+    end
+    idle_sense_q  <= dut_sense;
+    idle_res_q    <= dut_res;
+    idle_ev_q     <= dut_ev;
+    idle_lk_req_q <= dut_lk_req;
+    idle_awaddr_q <= dut_awaddr;
+    idle_wdata_q  <= dut_wdata;
+    idle_araddr_q <= dut_araddr;
+    idle_wstrb_q  <= dut_wstrb;
   end
 
   always_comb begin
@@ -731,7 +764,7 @@ module tb_track
     wait (trace_done);
     #1ps;
     u_cover.report();
-    $display("COVER junk_on_idle_inputs %0d", junk_changes);
+    foreach (junk_names[i]) $display("COVER %s %0d", junk_names[i], junk_hits[i]);
     if (errors != 0) $fatal(1, "%0d testbench errors", errors);
     $display("DONE %0d samples, %0d trace lines", u_trace.n, u_trace.lines);
     $finish;
