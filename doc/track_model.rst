@@ -17,6 +17,8 @@ file                         contents
 ``trace.py``                 trace reader, and a writer for traces built in tests
 ``replay.py``                replay of a trace and the comparison of every sample
 ``check.py``                 command line of the trace checker
+``aims.py``                  coincidences of events that a case aims at, counted on the model's
+                             event log
 ``drift.py``                 TLC channel with retention drift
 ``../track_quality.py``      tracking figures against the targets of the specification
 ===========================  ================================================================
@@ -72,7 +74,14 @@ Run the checker on a trace written by the testbench::
 
 ``--blocks`` must match the ``Blocks`` parameter of the simulation (2,048 by default).
 The command prints ``PASS`` with the counts of the run, or the first mismatches as
-``sample n: <what> expected <x> seen <y>``, and exits 0 only on a full match. From
+``sample n: <what> expected <x> seen <y>``, and exits 0 only on a full match. Each
+``--aim NAME=COUNT`` names a coincidence that the trace must contain at least COUNT
+times, such as ``alarm_dropped_at_pop``. For these the model keeps a log of its
+events while it replays (operation entries, alarms and the level they met, pops,
+register writes, interrupt clears that meet a set, and reads whose register changes
+in the cycle they execute), and the checker counts the aims on it once the trace
+matches. A missed aim fails the check with ``aims missed``. The log is off unless an
+aim is asked for, and it changes no prediction. From
 Python, ``check_trace(path, blocks)`` returns a ``Result`` with ``ok``, ``errors``
 and ``counts``.
 
@@ -207,6 +216,9 @@ command, and ``DEF_OFS`` written during the reset sweep. ``tests/test_track_chec
 checks one trace written entirely by hand, and traces with a fault put in (a wrong
 response, a ready or a response one cycle early, a wrong register value) that must
 fail, as must empty and truncated traces and sample indices in hex.
+``tests/test_track_aims.py`` places a pop one cycle before, on and one cycle after
+the write-back of an alarm at a full queue, and a counter read and an interrupt clear
+on their events, and checks both the model's outcome and the aims counted.
 ``tests/test_track_quality.py`` checks the drift model, the target verdicts on
 hand-made reads and the short quality run.
 ``tests/test_track_blocks.py`` runs the model at 5 blocks: results, events and lookups

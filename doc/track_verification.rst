@@ -91,7 +91,14 @@ Threads meet at marks. ``mark L`` records the cycle of the thread's last handsha
 and ``wait L d`` lets another thread drive its next input for sample mark(L) + d. For
 example, a sense thread that marks the last beat b of a read lets the lookup thread
 place a lookup in cycle b + 9, whose response must show the valley operation of cycle
-b + 5, and one in cycle b + 8, whose response must not.
+b + 5, and one in cycle b + 8, whose response must not. A thread sees a mark only once
+the marking thread has written it, so ``wait`` is exact for d of 2 or more after a
+stream mark. The register thread writes its marks after the response of its last
+access, so a wait on one of them is exact only from about 4 cycles on (more after a
+table command). A case that needs a register access in the cycle right after a stream
+event therefore waits on the stream's mark. The register line ``wr A D R k`` starts a
+write and, k cycles later, a read, which places a window read k cycles after a table
+command.
 
 Strobe pages are built from gap counts. The generator draws strobe page 0 at random
 and gets page k+1 by flipping exactly count_k bits of page k at random positions, so
@@ -100,17 +107,19 @@ drifting TLC pages from the project's channel model (``dv/model/vy_model/channel
 instead, at SNR 22 dB with the drift of the specification.
 
 In ``closed_loop_drift`` the tracker sets the strobes of every read. The pages come
-from the drifting channel of the tracking-quality study (``DriftingTlcChannel``), whose
-cells keep their noise over the retention steps. At each step, every field gets a
-step-2 lookup, a soft read on the seven offsets it returns, a step-0 lookup, a hard
+from the drifting channel of the tracking-quality study (``DriftingTlcChannel``),
+whose cells keep their noise over the retention steps. At each step, every field gets
+a soft-read lookup, a soft read on the offsets it returns, a step-0 lookup, a hard
 read on the offset that one returns, and a decode result with the symbols in error of
-the hard read. The generator learns the responses by driving the tracker model through
-its ports (``ModelPort`` in ``gen_track.py``), one field at a time, so it depends only
-on the model's port behaviour and not on its arithmetic. The responses are the same in
-the simulation because the stimulus accepts each lookup after every operation on its
-field has entered at least 4 cycles earlier (9 cycles after the last beat of a soft
-read, 4 after a result), and before the first beat of the read it sets. Operations on
-other fields do not reach a lookup, so their timing does not matter.
+the hard read. The soft reads are at step 2 (seven strobes) on odd retention steps and
+at step 1 (three strobes) on even ones. The generator learns the responses by driving
+the tracker model through its ports (``ModelPort`` in ``gen_track.py``), one field at
+a time, so it depends only on the model's port behaviour and not on its arithmetic.
+The responses are the same in the simulation because the stimulus accepts each lookup
+after every operation on its field has entered at least 4 cycles earlier (9 cycles
+after the last beat of a soft read, 4 after a result), and before the first beat of
+the read it sets. Operations on other fields do not reach a lookup, so their timing
+does not matter.
 
 Running
 -------
@@ -128,14 +137,80 @@ with the case's value. A case that sets ``closed_loop`` is then checked for its 
 The runner pairs every read in the trace with the last lookup of the same block, page
 type and step, and fails the case unless that lookup was accepted before the read's
 first beat, was answered, and answered with the read's strobe offsets. Each lookup
-serves one read. ``--coverage`` builds with
-Verilator line and user coverage, writes one data file per case under
-``<build>/coverage`` and merges them into ``merged.info``. ``--known-fail NAME`` lets a
+serves one read.
+
+A case may list ``aims``, each a coincidence of events in one cycle or a fixed number
+of cycles apart, with the least number of times it must happen. The checker counts
+them with ``--aim NAME=COUNT`` on the event log that the model keeps while it replays
+the trace (``vy_track_model/aims.py``), and fails the case when the trace matches but
+an aim is missed. So a directed case fails when its events drift off the cycles it was
+written for, for example after a change of a ready or of the stimulus timing. The
+aims are:
+
+=======================================  ===============================================
+aim                                      counted when
+=======================================  ===============================================
+``alarm_dropped_at_pop``                 an alarm finds the queue full in the entry
+                                         cycle of a pop
+``alarm_dropped_before_pop``             the same, one cycle before the pop enters
+``alarm_enters_after_pop``               an alarm enters at a level of 15 one cycle
+                                         after a pop entered
+``alarm_enters_at_pop``                  an alarm enters in the entry cycle of a pop
+                                         that removes a head
+``empty_pop_meets_alarm``                a pop of the empty queue enters in the cycle
+                                         an alarm enters it
+``pop_clears_newer_alarm``               a pop clears pending while a newer alarm of the
+                                         same field waits in the queue
+``alarm_after_pop_clear``                an alarm of a field enters one cycle after a
+                                         pop cleared that field's pending bit
+``table_read_sees_d``, d = 1 to 4        a table read command enters d cycles after an
+                                         operation on its block
+``table_read_misses_next``               an operation on the block enters one cycle
+                                         after a table read command
+``table_write_then_op``,                 an operation on the block enters one cycle
+``op_then_table_write``                  after, or one cycle before, a table write
+                                         command
+``firmware_after_valley``                a firmware operation waits one cycle for a
+                                         valley operation
+``lookup_d_after_K``, d = 3 and 4        a lookup of the block d cycles after the entry
+                                         of an operation of kind K (``valley``,
+                                         ``result``, ``erase`` or ``firmware``)
+``K_then_L``                             an operation of kind L enters on the block one
+                                         cycle after one of kind K (``valley``,
+                                         ``result`` and ``erase``)
+``def_ofs_reaches_sweep_end``,           a ``DEF_OFS`` write executes 2 (reaches) or 3
+``def_ofs_misses_sweep_end``             (misses) cycles after the entry of the last
+                                         block of a sweep
+``def_ofs_splits_sweep``                 a ``DEF_OFS`` write reaches one sweep block and
+                                         misses the one before it
+``sweep_write_at_last_write_back``,      a ``CTRL.sweep`` write executes in the
+``sweep_write_after_last_write_back``    write-back cycle of the last block of a sweep,
+                                         or one cycle later
+``sweep_start_with_S``                   a ``CTRL.sweep`` write that starts a sweep
+                                         executes in the cycle of a handshake on stream
+                                         S (``sense``, ``res``, ``ev`` or ``lkreq``)
+``irq_clear_meets_B``                    a write of 1 to ``IRQ_STATUS`` bit B executes
+                                         in the cycle its event sets it (``input_err``,
+                                         ``alarm``, ``alarm_ovf`` or ``sweep_done``)
+``write_R_reaches_op``,                  a write of register R executes 2 (reaches) or
+``write_R_misses_op``                    3 (misses) cycles after the entry of an
+                                         operation
+``write_R_reaches_lookup``,              a write of register R executes 1 (reaches) or
+``write_R_misses_lookup``                2 (misses) cycles after a lookup
+``read_meets_R``                         a read of register R executes in the cycle of
+                                         an event that changes it, so it returns the
+                                         value before the event
+``credit_return_blocked``                a lookup waits with 8 responses owed while the
+                                         head response is accepted
+=======================================  ===============================================
+
+``--coverage`` builds with Verilator line and user coverage, writes one data file per
+case under ``<build>/coverage`` and merges them into ``merged.info``. ``--known-fail NAME`` lets a
 listed case fail without failing the run, and ``--rtl`` takes another file list of
 the design. At the default ``Blocks`` of 2,048 each reset costs a 2,052-cycle sweep
 before the streams are taken. The four builds (2,048, 64, 5 and 1 blocks) take 20 to 40 s
-each. ``closed_loop_drift`` takes about 35 s on one worker, and the other cases run
-in under a minute on four.
+each. ``closed_loop_drift`` takes about 19 s of CPU time on one worker, and the other
+cases run in under a minute on four.
 
 Cases
 -----
@@ -166,6 +241,11 @@ case                          scenario        aim
 ``err_thresholds``            thresholds      ``ERR_HIGH`` and ``ERR_LOW`` crossed one
                                               count at a time, ``ALPHA`` 0, 3, 4 and 7,
                                               failed results and the 4,095 limit
+``config_race``               config_race     ``GAIN``, ``ALPHA``, ``DEF_OFS``,
+                                              ``CTRL.qlc`` and ``OFS_STEP1`` written so
+                                              that each just reaches one operation or
+                                              lookup in flight and just misses the one
+                                              before it
 ``erase_adjacent``            erase_adjacent  erase, results and a valley operation on
                                               one block in adjacent cycles, with a
                                               lookup of that block every cycle
@@ -173,6 +253,12 @@ case                          scenario        aim
                                               interrupt clears while the streams update
                                               the same blocks, and window commands that
                                               make no operation
+``table_race``                table_race      table commands 1 to 4 cycles after and 1
+                                              before an operation of their block, one
+                                              waiting for a valley operation, lookups
+                                              and window reads around the update, and a
+                                              read and a write of one register in one
+                                              cycle
 ``full_load_lookups``         full_load       one lookup a cycle while sense, result,
                                               event and register ports run back to back
 ``lookup_window``             lookup_window   a lookup every cycle of one block that
@@ -183,9 +269,21 @@ case                          scenario        aim
                                               cycle
 ``alarm_overflow``            alarm_overflow  24 alarms into the 16-entry queue, pops
                                               to empty and past it, pops racing alarms
+``alarm_race``                alarm_race      pops, ``IRQ_STATUS`` clears and counter
+                                              reads on the write-back cycle of an
+                                              alarm, with the queue full, one short of
+                                              full, empty, holding one entry, and
+                                              holding an older alarm of the popped
+                                              field, each followed by lookups and
+                                              status reads that show where the alarm
+                                              went
 ``sense_input_errors``        sense_errors    every drop rule of the strobe input, each
                                               followed by a good read, and two drops in
                                               one cycle
+``count_race``                count_race      counter reads and an INPUT_ERR clear that
+                                              execute in the cycle their value changes,
+                                              for a read, a drop, two drops at once, a
+                                              lookup and an event
 ``sense_stalls``              sense_stalls    reads held up in mid-page by a disable and
                                               a sweep, and ``CTRL.qlc`` cleared during a
                                               read of page type 3
@@ -199,11 +297,18 @@ case                          scenario        aim
 ``sweep_valley``              sweep_valley    ``CTRL.sweep`` written 0 to 7 cycles after
                                               the last beat of a read, and again while
                                               the sweep runs
+``sweep_command``             sweep_command   ``CTRL.sweep`` written in the cycle of a
+                                              last beat, a result, an erase and a
+                                              lookup, ``DEF_OFS`` written half way
+                                              through, ``CTRL.sweep`` and a SWEEP_DONE
+                                              clear on and just after the last
+                                              write-back
 ``channel_drift_tlc``         channel_drift   soft reads of drifting TLC pages from the
                                               channel model, every page type
 ``closed_loop_drift``         closed_loop     36 retention steps of four blocks (0,
                                               713, 1,290 and 2,047) at QLC, every read
-                                              on the offsets of its own lookup, two
+                                              on the offsets of its own lookup, soft
+                                              reads at step 2 and step 1 in turn, two
                                               blocks at 13 dB and two at 22 dB
 ``register_map``              registers       every register written and read, unmapped
                                               and misaligned addresses, W1C, and
@@ -224,6 +329,9 @@ case                          scenario        aim
 ``sweep_edges_b1``                            to just after it, with every port offered
                                               from reset, a table read waiting for the
                                               sweep, and lookups of the last blocks
+``sweep_def_ofs_b1``          sweep_def_ofs   ``DEF_OFS`` written before the enable in
+                                              cycles -1, 0 and 1 of the one-block reset
+                                              sweep
 ``sweep_end_b5``,             sweep_end       firmware sweeps of the whole table started
 ``sweep_end_b1``                              from 5 cycles before to 5 after the last
                                               beat of a soft read on the last two
@@ -258,6 +366,10 @@ cycle after it, where it holds off the event offered there. In ``sweep_edges_b5`
 write executes in cycles 3 to 6. In ``sweep_edges_b1`` it executes in cycle 3, one cycle
 after the update of the only block, because the enable write holds the register port
 until then, and every stream is taken in cycle 4, the first cycle after the sweep.
+``sweep_def_ofs_b1`` writes ``DEF_OFS`` first, so it executes in cycles 0, 1 and 2.
+The only block enters in cycle -1, so the write reaches its default word in the first
+two resets and just misses it in the third, where the lookups of every page type
+return the reset default of 0.
 
 Review rows
 ~~~~~~~~~~~
@@ -270,8 +382,8 @@ T1     Does a soft read with known gap counts move      ``valley_known_gaps``,
        gives?                                           ``valley_ties``
 T2     Is one lookup a cycle sustained under full       ``full_load_lookups``,
        load, and does each lookup see exactly the       ``lookup_window``,
-       operations that entered in cycle a-4 or          ``erase_adjacent``
-       earlier?
+       operations that entered in cycle a-4 or          ``erase_adjacent``,
+       earlier?                                         ``table_race``
 T3     Does long response back-pressure stop            ``rsp_backpressure``
        lookups without losing or reordering a
        response?
@@ -282,8 +394,9 @@ T5     Do ``ERR_HIGH`` and ``ERR_LOW`` fire and         ``err_thresholds``,
 Cover points
 ------------
 
-``vy_track_cover`` counts these points at the ports in every run, and the runner
-prints the sum over the cases and the points that no case hit. Cycles are those of
+``vy_track_cover`` counts these points at the ports in every run (``tb_track`` counts
+the junk points itself), and the runner prints the sum over the cases and the points
+that no case hit. Cycles are those of
 the interface, and a valley operation is taken to enter five cycles after the last
 beat of the last strobe of a 3- or 7-strobe page.
 
@@ -319,7 +432,15 @@ alarm_overflow_read             ``CNT_ALARM_OVF`` reads non-zero
 alarm_queue_full_read           ``ALARM_LEVEL`` reads 16
 drop_count_read                 ``CNT_DROPS`` reads non-zero
 irq_rise                        ``irq_o`` rises
-junk_on_idle_inputs             a payload whose valid is low changes under junk
+junk_on_idle_sense              the strobe payload changes under junk while its
+                                valid is low, and the same for the result, event,
+                                lookup, AWADDR, WDATA and ARADDR payloads
+                                (``junk_on_idle_result`` to ``junk_on_idle_araddr``)
+junk_on_wstrb                   WSTRB changes under junk
+junk_on_result_step             the step field of a result under valid differs from
+                                the stimulus
+junk_on_address_low_bits        the two low bits of AWADDR or ARADDR under valid
+                                differ from the stimulus
 ==============================  ===================================================
 
 Gate level
@@ -406,4 +527,6 @@ against the model, and the targets are measured on the model alone by
 its own cells. ``Blocks`` is run at 2,048, 64, 5 and 1 only. No case drives Z, and the
 junk is two-state, so an X that an RTL path would spread is not seen. The testbench has
 no internal probes, so coverage of the RTL's own states comes only from Verilator line
-coverage with ``--coverage``.
+coverage with ``--coverage``. The aims are counted on the model's own event log, so
+they show that the stimulus met the cycles of the interface as the model reads it, and
+a misreading shared by the model and the RTL would still pass.

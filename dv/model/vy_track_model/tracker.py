@@ -75,7 +75,7 @@ class Tracker:
     def __init__(self, blocks=2048):
         self.blocks = blocks
         self.counts = Counter()
-        # Event log for the aims of a case, a list once someone asks for it
+        # Event log for the aims of a case, kept only when set to a list
         self.log = None
         self.resets = -1
         self.reset()

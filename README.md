@@ -164,7 +164,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 24 `lint_off` lines in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
 | unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
 | line and branch coverage of the RTL | 90 % each, every exclusion with a reason | lines 98.6 % (98.8 % with the listed waivers, each with its reason), branches 96.9 % (97.7 %), both blocks together; the decoder 99.4 % of lines and 98.4 % of branches, its units 94.9 to 100 % of lines and 93.6 to 100 % of branches, the tracker 95.9 % and 93.0 %. `make coverage` fails under 90 % in any unit or block | `make coverage` |
-| test-plan cover points hit | all | 34 of 34 of the decoder and 28 of 28 of the tracker | `make coverage` |
+| test-plan cover points hit | all | 34 of 34 of the decoder and 37 of 37 of the tracker | `make coverage` |
 | formal proofs, bounded ones with their depth | pass | 11 of 11 pass: 8 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out` with the run of status-only beats, the held end decision of `vy_sched_ctrl` against that run, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_rrc`) in 350 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` (see the known issues) | `make formal` |
 | deliberate test mutants killed | 30 per block, half in control logic, at most 2 waived | 30 of 30 of the decoder (15 control, 15 datapath) and 30 of 30 of the tracker (15 control, 15 datapath), none waived | `make mutants` |
 | checker probes caught by the check they name | all | 17 of 17: 7 at the input port, p08 and p09 on the run of status-only beats, caught by the job-flow checker, and p10 to p17 on the held end decision, each caught by the assertion of `synd/held_end` that it names | `make mutants` |
@@ -273,9 +273,9 @@ decoder's. The tracker's cases are in `dv/tests/cases/track`.
 | tables | about 320 kbit in 1R1W macros | 50 `fakeregfile_128x64`: 32 for the main table (2,048 x 112 bits), 16 for the lookup copy (2,048 x 44) and 2 for the previous-strobe buffer (72 x 128) | `make synth SYNTH_TOP=vy_track` |
 | lookups | one a cycle, fixed latency of at most 8 | one a cycle with every other port loaded (`full_load_lookups`), latency 4 cycles with ready high, every response checked to the cycle | `make test` |
 | strobe pages | one beat a cycle | one beat a cycle, the input never stalls while enabled | `make test` |
-| self-checking cases against the tracker model, from random initial state with assertions on | all pass | 34 of 34 cases at 2,048, 64, 5 and 1 blocks, 28 of 28 port-level cover points | `make test` |
-| closed tracking loop in RTL | every read on the offsets of its own lookup | `closed_loop_drift`: 1,152 soft and hard reads of four blocks over 36 retention steps of the drifting channel, each on the strobes of a lookup answered by the RTL and checked against the model, offsets moved from 0 to -20 to -28 | `make test` |
-| tracker model's own tests | all pass | 141, in the model suite | `make test` |
+| self-checking cases against the tracker model, from random initial state with assertions on | all pass | 40 of 40 cases at 2,048, 64, 5 and 1 blocks, 37 of 37 port-level cover points, and every cycle coincidence that a case lists as an aim | `make test` |
+| closed tracking loop in RTL | every read on the offsets of its own lookup | `closed_loop_drift`: 1,152 soft and hard reads of four blocks over 36 retention steps of the drifting channel, the soft reads at step 2 and step 1 in turn, each on the strobes of a lookup answered by the RTL and checked against the model, offsets moved from 0 to between -13 and -29 | `make test` |
+| tracker model's own tests | all pass | 146, in the model suite | `make test` |
 | reset in mid-traffic, a short first reset, and an access on every port in the first cycle after reset and after the sweep | pass | pass (`reset_traffic`, `reset_short`, `sweep_valley`) | `make test` |
 | line and branch coverage of `rtl/track` | 90 % each | lines 95.8 %, branches 92.8 % | `make coverage` |
 | formal proofs | pass | no lost update through the forwarding of `vy_track_pipe` (4 blocks, k-induction at depth 10), lookup responses in order with none lost or duplicated under any back-pressure, alarm queue without loss or duplicate short of its overflow | `make formal` |
@@ -573,16 +573,16 @@ the fitted valley that replaced it (see the known issues).
 - No tracker input is driven to X, because Verilator gives an explicit X one value for
   the whole run, so the cases drive a fresh random value on every idle payload and
   unused bit instead, and X spreading through the RTL is checked only on the netlist
-  by `make gate-track-reset`. The cover point of that junk counts only the strobe,
-  result and register write data. The tracker's cover points are counted at the
-  ports.
+  by `make gate-track-reset`. The tracker's cover points are counted at the ports.
 - `closed_loop_drift` is only as right as the model: a misreading of the specification
-  shared by the model and the RTL would pass it. It uses step-2 and step-0 lookups
-  only, and its page type 3 reads a second upper page, because the channel is TLC.
-  The tracking targets are measured on the model alone.
-- `sweep_edges_b1` never writes `DEF_OFS` during the one-block reset sweep, because
-  the enable write holds the register port until one cycle after the only block is
-  swept.
+  shared by the model and the RTL would pass it. Its page type 3 reads a second upper
+  page, because the channel is TLC. The tracking targets are measured on the model
+  alone.
+- The aims of the tracker cases (the cycle coincidences each directed case must hit)
+  are counted on the model's own event log, so they hold the stimulus to the cycles
+  of the interface as the model reads it. A wait on a mark of the register thread is
+  exact only from about 4 cycles after its access, so the cases place register
+  accesses next to stream events by waiting on the stream's mark.
 - The gate-level tracker case runs at the default `Blocks` of 2,048 only, because the
   netlist is synthesized at that size, and the gate-level checks use zero-delay
   models.
