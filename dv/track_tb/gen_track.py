@@ -522,6 +522,76 @@ def scenario_thresholds(stim, case, rng):
     return stim
 
 
+def scenario_config_race(stim, case, rng):
+    """Configuration writes that execute 2 and 3 cycles after the entry of a valley
+    operation, a result and an erase, and 1 and 2 cycles after a lookup, so each one
+    just reaches one operation or lookup and just misses another."""
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.add("sense", "pgaps", 100, 1)
+    enable(seg, qlc=True)
+    seg.w("GAIN", 1)
+    seg.w("OFS_LIMIT", limits(-100, 100))
+    seg.wait_sweep()
+    seg.add("axil", "delay", 0)
+    seg.add("axil", "mark", "ready")
+    block = 320
+    ident = 0
+
+    def then(label, delay, name, value):
+        seg.add("axil", "wait", label, delay)
+        seg.w(name, value)
+        seg.add("axil", "mark", f"{label}_set")
+
+    # GAIN against valley operations. A read's valley operation enters 10 cycles after
+    # beat 66 of its last page, so a write that executes 2 cycles after that reaches it.
+    seg.add("sense", "wait", "ready", 2)
+    seg.read(block, 0, 1, [-40, -30, -20], valley_pages(rng, 0, 3), marks={66: "gain_up"})
+    then("gain_up", 11, "GAIN", 3)
+    seg.add("sense", "wait", "gain_up_set", 6)
+    seg.read(block + 1, 0, 1, [-40, -30, -20], valley_pages(rng, 0, 3), marks={66: "gain_down"})
+    then("gain_down", 12, "GAIN", 1)
+
+    # ALPHA against two results, and DEF_OFS against two erases, in consecutive cycles
+    seg.add("res", "wait", "gain_down_set", 6)
+    seg.res(result(block + 2, 1, 100), 0)
+    seg.add("res", "mark", "alpha")
+    seg.res(result(block + 3, 1, 100), 0)
+    then("alpha", 2, "ALPHA", 0)
+    seg.add("ev", "wait", "alpha_set", 6)
+    seg.ev(event(block + 4), 0)
+    seg.add("ev", "mark", "def_ofs")
+    seg.ev(event(block + 5), 0)
+    then("def_ofs", 2, "DEF_OFS", bytes_of((7, -8, 9, -10)))
+
+    # CTRL.qlc cleared against two results of page type 3
+    seg.add("res", "wait", "def_ofs_set", 6)
+    seg.res(result(block + 6, 3, 10), 0)
+    seg.add("res", "mark", "qlc")
+    seg.res(result(block + 7, 3, 10), 0)
+    then("qlc", 2, "CTRL", CTRL_ENABLE)
+
+    # OFS_STEP1 and CTRL.qlc against lookups in every cycle
+    seg.add("lk", "wait", "qlc_set", 6)
+    seg.lk(lookup(block, 3, 1, ident), 0)
+    seg.add("lk", "mark", "step")
+    for ident in range(ident + 1, ident + 8):
+        seg.lk(lookup(block, 3, 1, ident), 0)
+    then("step", 3, "OFS_STEP1", bytes_of((-30, 1, 30)))
+    seg.add("lk", "wait", "step_set", 6)
+    seg.lk(lookup(block, 3, 1, ident + 1), 0)
+    seg.add("lk", "mark", "qlc_on")
+    for ident in range(ident + 2, ident + 9):
+        seg.lk(lookup(block, 3, 1, ident), 0)
+    then("qlc_on", 3, "CTRL", CTRL_ENABLE | CTRL_QLC)
+    seg.finish_after()
+    for offset in range(8):
+        seg.table_read(block + offset, 4)
+    seg.all_registers()
+    return stim
+
+
 def scenario_erase_adjacent(stim, case, rng):
     """Erase, result and valley updates of one block in adjacent cycles, under a lookup a cycle."""
     seg = stim.segment()
@@ -555,12 +625,12 @@ def scenario_erase_adjacent(stim, case, rng):
     # Erase between two results, and results in the cycles on either side of an erase
     for offset in range(4):
         block = 1020 + offset
-        seg.add("res", "wait", f"round{3}", 60 + offset * 30)
+        seg.add("res", "wait", "round4", 60 + offset * 30)
         seg.res(result(block, 0, 0, failed=1), 0)
         seg.res(result(block, 0, 50), 0)
-        seg.add("ev", "wait", f"round{3}", 61 + offset * 30 + offset % 2)
+        seg.add("ev", "wait", "round4", 61 + offset * 30 + offset % 2)
         seg.add("ev", "s", f"{event(block):x}", 0)
-        seg.add("lk", "wait", f"round{3}", 56 + offset * 30)
+        seg.add("lk", "wait", "round4", 56 + offset * 30)
         for _ in range(12):
             seg.lk(lookup(block, 0, 0, ident), 0)
             ident += 1
@@ -615,6 +685,115 @@ def scenario_table_traffic(stim, case, rng):
     seg.finish_after()
     for block in blocks:
         seg.table_read(block, 4)
+    seg.all_registers()
+    return stim
+
+
+def scenario_table_race(stim, case, rng):
+    """Table window commands that enter next to a valley operation, a result or an erase
+    of their own block, lookups and window reads around their update, and a read and a
+    write of one register in the same cycle."""
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.add("sense", "pgaps", 100, 1)
+    enable(seg)
+    seg.w("GAIN", 8)
+    seg.wait_sweep()
+    block = 200
+    seg.w("TBL_BLOCK", block)
+    seg.add("axil", "delay", 0)
+    seg.add("axil", "mark", "ready")
+    ident = 0
+
+    # The lookup thread gives the beat that the other threads count from. Its marks
+    # are exact from 2 cycles on, and those of the register thread only once its
+    # access has its response.
+    def tick(label, after, delay=6):
+        nonlocal ident
+        seg.add("lk", "wait", after, delay)
+        seg.lk(lookup(block + 1, 0, 0, ident), 0)
+        seg.add("lk", "mark", label)
+        ident += 1
+
+    def soft_read(label, after):
+        seg.add("sense", "wait", after, 2)
+        # Beats follow without gaps, so the last one comes 5 cycles after beat 66
+        seg.read(block, 0, 1, [-20, -9, 4], valley_pages(rng, 1, 3), marks={66: label})
+
+    # A read command that waits one cycle for the valley operation of its own block,
+    # and holds off the event offered in the cycle it enters
+    soft_read("near_wait", "ready")
+    seg.add("axil", "wait", "near_wait", 9)
+    seg.w("TBL_CMD", 1)
+    seg.add("ev", "wait", "near_wait", 11)
+    seg.ev(event(block + 2, 0), 0)
+    seg.r("TBL_W0")
+    seg.add("axil", "mark", "waited")
+
+    # Read commands 2, 3 and 4 cycles after a result of the block, and one whose
+    # result is held off to the next cycle
+    previous = "waited"
+    for distance in (2, 3, 4):
+        tick(f"sees{distance}", previous)
+        seg.add("res", "wait", f"sees{distance}", 3)
+        seg.res(result(block, 0, 20 + distance), 0)
+        seg.add("axil", "wait", f"sees{distance}", 2 + distance)
+        seg.w("TBL_CMD", 1)
+        seg.r("TBL_W0")
+        seg.add("axil", "mark", f"seen{distance}")
+        previous = f"seen{distance}"
+    tick("misses", previous)
+    seg.add("axil", "wait", "misses", 2)
+    seg.w("TBL_CMD", 1)
+    seg.add("res", "wait", "misses", 3)
+    seg.res(result(block, 0, 90), 0)
+    seg.r("TBL_W0")
+    seg.add("axil", "mark", "missed")
+
+    # Window reads in cycles e+4 and e+5 of a read command, which return the window
+    # before and after the load
+    seg.w("TBL_W0", field(-50, 1, 2, 0, 1))
+    seg.w("TBL_W1", field(-51, 1, 2, 0, 1))
+    seg.add("axil", "wr", f"{REG['TBL_CMD']:x}", "1", f"{REG['TBL_W0']:x}", 4)
+    seg.add("axil", "wr", f"{REG['TBL_CMD']:x}", "1", f"{REG['TBL_W1']:x}", 5)
+    seg.add("axil", "mark", "loaded")
+
+    # A write command one cycle before the valley operation of its block, with a lookup
+    # in every cycle around them
+    seg.w("TBL_W0", field(31, 5, 1, 1, 0))
+    seg.w("TBL_W1", field(-7, 6, 3, 0, 0))
+    seg.w("TBL_W2", field(12, 7, 0, 1, 1))
+    seg.add("axil", "mark", "window")
+    soft_read("near_write", "window")
+    seg.add("axil", "wait", "near_write", 8)
+    seg.w("TBL_CMD", 2)
+    seg.add("lk", "wait", "near_write", 11)
+    for _ in range(6):
+        seg.lk(lookup(block, 0, 1, ident), 0)
+        ident += 1
+    seg.add("lk", "mark", "written")
+
+    # Write commands one cycle after a failed result and one cycle before an erase of
+    # the block, the erase held off by the command
+    tick("before", "written", 8)
+    seg.add("res", "wait", "before", 3)
+    seg.res(result(block, 0, failed=1), 0)
+    seg.add("axil", "wait", "before", 3)
+    seg.w("TBL_CMD", 2)
+    seg.table_read(block, 3)
+    seg.add("axil", "mark", "overwritten")
+    tick("erase", "overwritten")
+    seg.add("axil", "wait", "erase", 2)
+    seg.w("TBL_CMD", 2)
+    seg.add("ev", "wait", "erase", 3)
+    seg.ev(event(block), 0)
+    seg.table_read(block, 3)
+
+    # Reads of a register in the cycle a write changes it
+    seg.add("axil", "wr", f"{REG['GAIN']:x}", "5", f"{REG['GAIN']:x}")
+    seg.add("axil", "wr", f"{REG['TBL_BLOCK']:x}", f"{block + 1:x}", f"{REG['TBL_BLOCK']:x}")
+    seg.finish_after()
     seg.all_registers()
     return stim
 
@@ -769,6 +948,164 @@ def scenario_alarm_overflow(stim, case, rng):
     return stim
 
 
+def scenario_alarm_race(stim, case, rng):
+    """Pops, interrupt clears and register reads placed on the write-back cycles of
+    alarms, with the queue full, one short of full, empty, holding one entry, and
+    holding an older alarm of the same field. Lookups, head reads and status reads
+    after each one show where every alarm went."""
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    enable(seg)
+    seg.w("IRQ_ENABLE", 0xF)
+    seg.wait_sweep()
+    seg.add("axil", "delay", 0)
+    seg.add("axil", "mark", "ready")
+    state = {"block": 1, "ident": 0}
+
+    # Marks of the streams are exact from 2 cycles on, and those of the register thread
+    # only once its access has its response, from about 4 cycles on
+    def fail(label=None, block=None, ptype=0, after=None):
+        """A failed result, offered at mark + delay or straight on."""
+        if after:
+            seg.add("res", "wait", *after)
+        if block is None:
+            block = state["block"]
+            state["block"] += 1
+        seg.res(result(block, ptype, failed=1), 0)
+        if label:
+            seg.add("res", "mark", label)
+        return block
+
+    def at(label, delay):
+        seg.add("axil", "wait", label, delay)
+
+    def look(label, delay, *blocks, ptype=0):
+        """Lookups whose pending bits show whether an alarm entered or was cleared."""
+        seg.add("lk", "wait", label, delay)
+        for block in blocks:
+            seg.lk(lookup(block, ptype, 0, state["ident"]), 0)
+            state["ident"] += 1
+
+    def status(label):
+        for name in ("ALARM_LEVEL", "ALARM_HEAD", "CNT_ALARMS", "CNT_ALARM_OVF", "IRQ_STATUS"):
+            seg.r(name)
+        seg.w("IRQ_STATUS", 0xF)
+        seg.add("axil", "mark", label)
+
+    # Full queue, a pop entering in the write-back cycle of a new alarm
+    for _ in range(16):
+        fail(after=("ready", 2) if state["block"] == 1 else None)
+    dropped = fail("drop_at_pop")
+    at("drop_at_pop", 3)
+    seg.add("axil", "wr", f"{REG['ALARM_POP']:x}", "0", f"{REG['ALARM_LEVEL']:x}")
+    look("drop_at_pop", 8, dropped)
+    look("drop_at_pop", 12, 1)
+    status("popped")
+
+    # Full again, the pop enters one cycle after the write-back
+    fail(after=("popped", 6))
+    dropped = fail("drop_before_pop")
+    at("drop_before_pop", 4)
+    seg.add("axil", "wr", f"{REG['ALARM_POP']:x}", "0", f"{REG['ALARM_HEAD']:x}")
+    look("drop_before_pop", 8, dropped)
+    status("popped_late")
+
+    # Full again, overflow and counter reads on the write-back cycle of dropped alarms
+    fail(after=("popped_late", 6))
+    fail("ovf_clear")
+    at("ovf_clear", 3)
+    seg.w("IRQ_STATUS", 0x4)
+    status("cleared")
+    fail("ovf_read", after=("cleared", 6))
+    at("ovf_read", 3)
+    seg.r("CNT_ALARM_OVF")
+    seg.add("axil", "mark", "read_ovf")
+    fail("alarms_read", after=("read_ovf", 6))
+    at("alarms_read", 3)
+    seg.r("CNT_ALARMS")
+    seg.add("axil", "mark", "read_alarms")
+
+    # The pop enters one cycle before the write-back and makes room
+    entered = fail("room", after=("read_alarms", 6))
+    at("room", 2)
+    seg.w("ALARM_POP", 0)
+    look("room", 8, entered)
+    status("made_room")
+
+    # Empty the queue, reading the head before each pop
+    for _ in range(16):
+        seg.r("ALARM_HEAD")
+        seg.w("ALARM_POP", 0)
+    seg.r("ALARM_LEVEL")
+    seg.add("axil", "mark", "empty")
+
+    # A pop of the empty queue in the write-back cycle of an alarm removes nothing, and
+    # a pop of a one-entry queue in that cycle removes only the older alarm
+    fail("empty_pop", block=39, after=("empty", 6))
+    at("empty_pop", 3)
+    seg.add("axil", "wr", f"{REG['ALARM_POP']:x}", "0", f"{REG['ALARM_HEAD']:x}", 1)
+    look("empty_pop", 12, 39)
+    status("popped_empty")
+    fail("at_pop", block=38, after=("popped_empty", 6))
+    at("at_pop", 3)
+    seg.w("ALARM_POP", 0)
+    look("at_pop", 12, 38, 39)
+    status("popped_one")
+
+    # ALARM and INPUT_ERR cleared as they are raised, and counters read as they change
+    fail("alarm_clear", block=40, after=("popped_one", 6))
+    at("alarm_clear", 3)
+    seg.w("IRQ_STATUS", 0x2)
+    status("cleared_alarm")
+    seg.add("res", "wait", "cleared_alarm", 6)
+    seg.res(result(SWEEP + 5, 0, 10), 0)
+    seg.add("res", "mark", "bad_clear")
+    at("bad_clear", 3)
+    seg.w("IRQ_STATUS", 0x1)
+    status("cleared_bad")
+    seg.add("res", "wait", "cleared_bad", 6)
+    seg.res(result(1, 3, 10), 0)
+    seg.add("res", "mark", "bad_read")
+    at("bad_read", 3)
+    seg.r("CNT_BAD")
+    at("bad_read", 6)
+    seg.r("CNT_RESULTS")
+    seg.add("res", "wait", "bad_read", 7)
+    seg.res(result(41, 1, 7), 0)
+    seg.add("res", "mark", "counted")
+    at("counted", 8)
+    for _ in range(2):
+        seg.r("ALARM_HEAD")
+        seg.w("ALARM_POP", 0)
+
+    # An older alarm of the head's field is popped while a newer one waits, so the pop
+    # clears pending under the newer alarm. Then a pop of that newer alarm is followed
+    # by a third alarm of the field, whose pending bit stays.
+    block, ptype = 50, 1
+    seg.add("axil", "mark", "field")
+    fail("first", block=block, ptype=ptype, after=("field", 6))
+    fail("second", block=block, ptype=ptype, after=("first", 12))
+    at("second", 2)
+    seg.w("ALARM_POP", 0)
+    seg.add("axil", "mark", "popped_first")
+    look("popped_first", 12, block, ptype=ptype)
+    seg.add("lk", "mark", "looked")
+    at("looked", 2)
+    seg.table_read(block, 3)
+    seg.r("ALARM_HEAD")
+    seg.add("axil", "mark", "head_read")
+    look("head_read", 6, block + 1)
+    seg.add("lk", "mark", "tick")
+    at("tick", 2)
+    seg.w("ALARM_POP", 0)
+    fail("third", block=block, ptype=ptype, after=("tick", 4))
+    look("third", 8, block, ptype=ptype)
+    seg.finish_after()
+    seg.table_read(block, 3)
+    seg.all_registers()
+    return stim
+
+
 def scenario_sense_errors(stim, case, rng):
     """Every fault of the strobe-page input, each between good reads."""
     seg = stim.segment()
@@ -870,6 +1207,65 @@ def scenario_sense_errors(stim, case, rng):
     seg.finish_after()
     for block in range(first, first + 11):
         seg.table_read(block, 3)
+    seg.all_registers()
+    return stim
+
+
+def scenario_count_race(stim, case, rng):
+    """Counter reads and INPUT_ERR clears that execute in the cycle their counter or bit
+    changes: a read counted, a read dropped, two reads dropped at once, a lookup and an
+    event."""
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.add("sense", "pgaps", 100, 1)
+    enable(seg)
+    seg.w("IRQ_ENABLE", 0x1)
+    seg.wait_sweep()
+    seg.add("axil", "delay", 0)
+    seg.add("axil", "mark", "ready")
+    block = 1450
+    user = sense_user
+
+    def pages(n):
+        return pages_from_counts(rng, [int(c) for c in rng.integers(10, 2000, max(n - 1, 0))])
+
+    def after(label, delay, *lines):
+        seg.add("axil", "wait", label, delay)
+        for line in lines:
+            line()
+        seg.add("axil", "mark", f"{label}_done")
+        seg.add("sense", "wait", f"{label}_done", 6)
+
+    seg.add("sense", "wait", "ready", 2)
+    # Beats follow without gaps. A read is counted, and a drop is seen, in the cycle
+    # after the beat that ends it or shows the fault.
+    seg.page(user(block, 0, 0, 0, 5), pages(1)[0], marks={60: "counted"})
+    after("counted", 11, lambda: seg.r("CNT_READS"))
+    seg.page(user(block, 0, 1, 0, -12), pages(1)[0], beats=40, last_at=39, marks={30: "short"})
+    after("short", 9, lambda: seg.w("IRQ_STATUS", 0x1))
+    seg.page(user(block, 0, 1, 0, -12), pages(1)[0], beats=40, last_at=39, marks={30: "dropped"})
+    after("dropped", 9, lambda: seg.r("CNT_DROPS"))
+    strobes = pages(2)
+    seg.page(user(block, 1, 2, 0, -24), strobes[0])
+    seg.page(user(block, 1, 2, 1, -16), strobes[1], marks={66: "cut"})
+    seg.page(user(block, 1, 3, 0, -24), pages(1)[0])
+    after("cut", 6, lambda: seg.r("CNT_DROPS"), lambda: seg.r("CNT_DROPS"))
+    seg.read(block + 1, 2, 1, [-12, 0, 12], pages(3))
+
+    # A lookup and an event in the cycle their counter read executes
+    seg.add("lk", "wait", "cut_done", 8)
+    seg.lk(lookup(block, 1, 2, 0), 0)
+    seg.add("lk", "mark", "looked")
+    seg.add("axil", "wait", "looked", 7)
+    seg.r("CNT_LOOKUPS")
+    seg.add("lk", "wait", "looked", 8)
+    seg.lk(lookup(block, 1, 2, 1), 0)
+    seg.add("ev", "wait", "looked", 16)
+    seg.ev(event(block, 0), 0)
+    seg.add("axil", "wait", "looked", 15)
+    seg.r("CNT_EVENTS")
+    seg.finish_after()
     seg.all_registers()
     return stim
 
@@ -1152,6 +1548,8 @@ def scenario_closed_loop(stim, case, rng):
     result of that hard read."""
     blocks = [int(b) for b in case["track_blocks"]]
     snrs = [float(s) for s in case["snr"]]
+    # Step of the soft reads, by retention step in turn
+    soft_steps = [int(step) for step in case.get("soft_steps", (2,))]
     ctrl = CTRL_ENABLE | CTRL_QLC
     port = ModelPort(int(case.get("blocks", SWEEP)), ctrl)
     seg = stim.segment()
@@ -1182,17 +1580,18 @@ def scenario_closed_loop(stim, case, rng):
             voltage = chan.voltage(cells["states"], cells["noise"], retention)
 
             # Soft read
+            step = soft_steps[(retention - 1) % len(soft_steps)]
             if cells["result"]:
                 seg.add("lk", "wait", cells["result"], 4)
-            request = lookup(block, ptype, 2, ident)
-            offsets = response_offsets(port.lookup(request), 2)
+            request = lookup(block, ptype, step, ident)
+            offsets = response_offsets(port.lookup(request), step)
             seg.lk(request)
             seg.add("lk", "mark", f"soft_lk{k}")
             pages = [chan.strobe(voltage, o) for o in offsets]
-            port.read([sense_user(block, ptype, 2, s, o) for s, o in enumerate(offsets)], pages)
+            port.read([sense_user(block, ptype, step, s, o) for s, o in enumerate(offsets)], pages)
             port.idle(9)
             seg.add("sense", "wait", f"soft_lk{k}", 1)
-            seg.read(block, ptype, 2, offsets, pages)
+            seg.read(block, ptype, step, offsets, pages)
             seg.add("sense", "mark", f"soft{k}")
             ident += 1
 
@@ -1486,6 +1885,106 @@ def scenario_sweep_edges(stim, case, rng):
         seg.table_read(before, 3)
         seg.r("CNT_RESULTS")
         seg.r("CNT_EVENTS")
+    return stim
+
+
+def scenario_sweep_def_ofs(stim, case, rng):
+    """DEF_OFS written before the enable, one reset for each cycle of acceptance from
+    the last cycle of reset on, so the write reaches the reset sweep's last block, then
+    just reaches it and then just misses it."""
+    count = int(case["blocks"])
+    ident = 0
+    for k, at in enumerate(case.get("def_ofs_at", (0, 1, 2))):
+        seg = stim.segment(reset=1 + k)
+        seg.add("rsp", "high")
+        seg.add("axil", "delay", 0)
+        seg.add("axil", "at", at)
+        seg.w("DEF_OFS", bytes_of((k + 3, -k - 4, 2 * k + 5, -2 * k - 6)))
+        enable(seg, qlc=True)
+        for block in (count - 1, 0):
+            for ptype in range(4):
+                seg.lk(lookup(block, ptype, 1, ident), 0)
+                ident += 1
+        seg.finish_after(threads=("lk",))
+        seg.table_read(count - 1, 4)
+        seg.r("DEF_OFS")
+    return stim
+
+
+def scenario_sweep_command(stim, case, rng):
+    """CTRL.sweep written in the cycle of the last beat of a read, a result, an event and
+    a lookup, DEF_OFS written in the middle of a sweep, and CTRL.sweep and an interrupt
+    clear on and just after the write-back cycle of the last block."""
+    count = int(case.get("blocks", SWEEP))
+    seg = stim.segment()
+    seg.add("rsp", "high")
+    seg.add("sense", "gaps", 100, 1, 0, 1)
+    seg.add("sense", "pgaps", 100, 1)
+    enable(seg)
+    seg.w("IRQ_ENABLE", 0xF)
+    seg.wait_sweep()
+    seg.add("axil", "delay", 0)
+    seg.add("axil", "mark", "ready")
+    sweep = CTRL_ENABLE | CTRL_SWEEP
+    # The sweep started by a write that executes in x has its last block in x+Blocks and
+    # that block's write-back in x+Blocks+4
+    end = count + 4
+    middle = count // 2
+    ident = 0
+
+    def step0_read(block, label, after):
+        seg.add("sense", "wait", after, 2)
+        seg.page(sense_user(block, 1, 0, 0, 9), pages_from_counts(rng, [])[0], marks={66: label})
+
+    def offer_at(label, delay, **items):
+        nonlocal ident
+        for thread, word in items.items():
+            seg.add(thread, "wait", label, delay)
+            getattr(seg, thread)(word, 0)
+        seg.add("lk", "wait", label, delay)
+        for block in (0, 0, middle - 1, middle, count - 1):
+            seg.lk(lookup(block, 1, 2, ident), 0)
+            ident += 1
+
+    # Sweep written in x, the cycle of the last beat, a result and a lookup, and written
+    # again in the write-back cycle of its last block, where it is ignored
+    step0_read(0, "first", "ready")
+    seg.add("axil", "wait", "first", 4)
+    seg.w("CTRL", sweep)
+    offer_at("first", 5, res=result(0, 1, 33))
+    seg.add("axil", "wait", "first", 5 + end - 1)
+    seg.add("axil", "wr", f"{REG['CTRL']:x}", f"{sweep:x}", f"{REG['STATUS']:x}")
+    seg.add("axil", "mark", "ignored")
+
+    # Sweep written in the cycle of an erase, with DEF_OFS changed half way, so that it
+    # reaches block middle and not the one before, which the lookups held during the
+    # sweep and the table reads after it show
+    step0_read(0, "second", "ignored")
+    seg.add("axil", "wait", "second", 4)
+    seg.w("CTRL", sweep)
+    offer_at("second", 5, ev=event(0))
+    seg.add("axil", "wait", "second", 5 + middle + 2)
+    seg.w("DEF_OFS", bytes_of((-9, 10, -11, 12)))
+    seg.add("axil", "wait", "second", 5 + end + 1)
+    for block in (middle - 1, middle):
+        seg.table_read(block, 3)
+
+    # A sweep written again one cycle after the write-back of the last block, where it
+    # starts a new sweep, and SWEEP_DONE cleared ahead of that sweep's end and again in
+    # its write-back cycle
+    seg.w("CTRL", sweep)
+    seg.add("axil", "mark", "third")
+    seg.add("axil", "wait", "third", end + 1)
+    seg.w("CTRL", sweep)
+    seg.add("axil", "wait", "third", end + 1 + middle)
+    seg.w("IRQ_STATUS", 0x8)
+    seg.add("axil", "wait", "third", 2 * end + 1)
+    seg.w("IRQ_STATUS", 0x8)
+    seg.r("IRQ_STATUS")
+    seg.finish_after()
+    for block in (0, middle - 1, middle, count - 1):
+        seg.table_read(block, 3)
+    seg.all_registers()
     return stim
 
 
