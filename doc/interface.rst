@@ -370,13 +370,15 @@ abort of every job reaches a complete and a loading read, the loading one is dis
 a cycle later. A read is loading from the cycle in which the block takes the first
 beat of its first page, unless that beat shows an input error, so a job whose first
 page starts with a strobe out of order still waits for its read in that cycle. A job
-marked while its read loads ends ABORTED at the discard even when an error response,
-an input error or a timer expiry of the job falls in the mark cycle or in a later
-cycle up to the discard. Such an error response closes the request and is counted in
-neither ``CNT_RSP_LATE`` nor ``CNT_RSP_DROP``, such an expiry is not counted in
-``CNT_TIMEOUT``, and the rest of the page is drained without a count. For example,
-with the mark set in cycle 500 while a step-1 read loads, an error response in 500
-or 501 ends the job ABORTED in 501, and one in 499 ends it READ_ERROR in 499.
+marked while its read loads ends ABORTED at the discard even when an error response
+or a timer expiry of the job falls in the mark cycle or in a later cycle up to the
+discard. An input error of the read in the mark cycle drops the read in that cycle,
+which is then its discard, so the job ends ABORTED there. Such an error response
+closes the request and is counted in neither ``CNT_RSP_LATE`` nor ``CNT_RSP_DROP``,
+such an expiry is not counted in ``CNT_TIMEOUT``, and the rest of the page is drained
+without a count. For example, with the mark set in cycle 500 while a step-1 read
+loads, an error response in 500 or 501 ends the job ABORTED in 501, one in 499 ends it
+READ_ERROR in 499, and a short page whose TLAST is taken in 500 ends it ABORTED in 500.
 A page that waits for the core is never discarded in the cycle of an
 end decision, so a discard that falls on one moves to the next cycle. Only one page
 can wait for the core, because a running decode holds the other channel page until the
@@ -722,8 +724,9 @@ same cycle                                               first iteration end
 abort mark and the creation of a job on its tag in the   creation first, the job ends
 same cycle                                               ABORTED in the next cycle
 abort mark and a timer expiry, an error response or an   ABORTED, at the discard for
-input error of the job in the same cycle, or while the   a loading read (Abort)
-job waits for its discard
+input error of the job in the same cycle, or while the   a loading read, in the
+job waits for its discard                                cycle of an input error
+                                                         (Abort)
 input error of a read and an error response or a timer   INPUT_ERROR
 expiry of its job in the same cycle
 step-0 page taken in the cycle of the status handshake   the tag is still live

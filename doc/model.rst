@@ -288,10 +288,11 @@ decision at cycle 10,000, the job ends TIMEOUT at 13,001 unless the last beat of
 read is taken by then.
 
 A job whose read is loading ends only at the discard after its abort mark, and the
-mark holds off every other end from the mark on. A timer expiry, an error response or
-an input error in the mark cycle or in any later cycle up to the discard therefore
-leaves the job ABORTED at the discard, and neither ``CNT_TIMEOUT`` nor
-``CNT_RSP_LATE`` counts it. The job takes its turn among the expiries in the mark
+mark holds off every other end from the mark on. A timer expiry or an error response
+in the mark cycle or in any later cycle up to the discard therefore leaves the job
+ABORTED at the discard, and neither ``CNT_TIMEOUT`` nor ``CNT_RSP_LATE`` counts it. An
+input error in the mark cycle drops the read there, which is its discard, so the job
+ends ABORTED in that cycle. The job takes its turn among the expiries in the mark
 cycle, and none after it. In the example above, a mark set at 13,001 while the read
 loads ends the job ABORTED at the discard in 13,002. A read loads from the cycle in
 which the block takes its first beat, unless that beat shows an input error. A job

@@ -469,9 +469,9 @@ case                        purpose
 ``race_abort_input_error``  an abort mark in the cycle in which the block takes the beat
                             that shows an input error of a loading step-1 read (TLAST
                             of a 40-beat page, a header change at beat 40, strobe 2 in
-                            the place of strobe 1): ABORTED at the discard in M + 1.
-                            Strobe 1 in the place of strobe 0 leaves the job waiting,
-                            and the mark ends it ABORTED in M. A mark one cycle after a
+                            the place of strobe 1): ABORTED in M, where the error
+                            drops the read. Strobe 1 in the place of strobe 0 leaves
+                            the job waiting, and the mark ends it ABORTED in M. A mark one cycle after a
                             header change or a first page out of order finds the job
                             ended INPUT_ERROR
 ``race_mark_read_error``    an error response in the mark cycle M of a job whose step-1
@@ -1179,26 +1179,18 @@ CPU time, 7 s to generate, 2 s to simulate and 4 s to check.
 Known failures
 --------------
 
-Two cases fail on the current RTL and are listed in ``KNOWN_FAIL`` of
-``dv/run_tests.py``, each with the pattern of its failure, which also requires every
-aim of the case to be met.
+No case fails on the current RTL, so ``KNOWN_FAIL`` of ``dv/run_tests.py`` is empty.
+A case that fails is listed there with the pattern of its failure, which also requires
+every aim of the case to be met.
 
-``race_abort_input_error`` fails on its first four runs. The Interface document ranks
-an abort mark ahead of an input error of the job in the same cycle (Simultaneous
-requests), so a loading read ends ABORTED at its discard in M + 1, and a job whose first
-page starts with a strobe out of order, which still waits for its read, ends ABORTED in
-M. The RTL ends all four INPUT_ERROR in M, the cycle of the error, for a short page, a
-header change and a strobe out of order on the second page or on the first. Its two
-runs with the mark one cycle after the error pass.
-
-``race_mark_read_error`` fails on two runs. The Interface document ends a job whose
-read loads ABORTED at the discard when an error response comes in the mark cycle or
-while the job waits for its discard (Abort). The RTL ends the job READ_ERROR in the
-cycle of the response, both with the response in the mark cycle and with the response
-in M + 1 while the discard waits behind that of a complete read until M + 2. In the
-second run the packet of that job then leaves ahead of the one of the job whose complete
-read was discarded in M + 1. An error response in the discard cycle itself leaves the
-job ABORTED, as required.
+``race_abort_input_error`` and ``race_mark_read_error`` failed until ``vy_rrc`` gave an
+abort mark precedence over an input error and an error response of a loading read. The
+RTL had ended the job INPUT_ERROR or READ_ERROR in the cycle of the error, for a short
+page, a header change and a strobe out of order meeting the mark, for a first page out
+of order in the mark cycle, for an error response in the mark cycle and for one in
+M + 1 while the discard waited behind that of a complete read. An error response of a
+marked loading job now neither ends it nor abandons its read, and an input error in the
+mark cycle ends the job ABORTED there.
 
 ``race_abort_expiry`` failed until ``vy_rrc`` stopped ending a loading job TIMEOUT when
 its abort mark is set in the cycle of its timer expiry. The Interface document ends

@@ -14,41 +14,10 @@ ROOT = Path(__file__).resolve().parents[1]
 COUNT = re.compile(r"(\d+) passed(?:, (\d+) failed)?")
 PYTEST = re.compile(r"(?:(\d+) failed, )?(\d+) passed")
 
-# A known failure whose case still meets every aim of the checker
-MET = r"\A(?!(?s:.*)the case aims at)(?s:.*)"
-
-
-def seen_instead(tag, due, seen):
-    """Pattern of a step-1 status beat with another outcome than the one due."""
-    return rf"expected tag {tag} outcome {due} step 1 .*\n +seen +tag {tag} outcome {seen} step 1 (?s:.*)"
-
-
-def aim_met(job, tag, event, base, loading):
-    """Pattern of an event aim of the checker met in one cycle, with the read loading or
-    not."""
-    return (rf"(?m:^)event aim: job {job} \(tag {tag}\) step 1: {event} at (?P<c{job}>\d+), "
-            rf"{base} at (?P=c{job}), read {'loading' if loading else 'not loading'} then(?s:.*)")
-
-
 # Top-level cases that fail on the current RTL, listed in doc/verification.rst, each
 # with a regular expression that its output must match, so that it fails for that
 # reason only
-KNOWN_FAIL = {
-    # INPUT_ERROR in the error cycle where ABORTED is due, for the four marks set in the
-    # cycle of an input error, and nothing else
-    "race_abort_input_error": (MET + "".join(seen_instead(tag, 2, 5) for tag in (1, 2, 3, 4))
-                               + "testbench found 4 errors(?s:.*)"
-                               + "".join(aim_met(job, job + 1, "mark", "input_error", job != 3)
-                                         for job in range(4))),
-    # READ_ERROR in the response cycle where ABORTED is due, for an error response in the
-    # mark cycle and one while the discard waits its turn, where the packet then leaves
-    # ahead of that of the job whose complete read was discarded first
-    "race_mark_read_error": (MET + seen_instead(1, 2, 4) + seen_instead(4, 2, 4)
-                             + r"packet 4 of expect.txt \(tag 4, job 0 of the tag\) arrived at cycle \d+, "
-                             + r"before the packet listed ahead of it(?s:.*)"
-                             + "testbench found 3 errors(?s:.*)"
-                             + aim_met(0, 1, "response", "mark", True)),
-}
+KNOWN_FAIL = {}
 
 # Memory of one job: a top-level simulation takes under 50 MB, but a build beside it
 # takes about 1 GB for Verilator and 0.5 GB for each compiler

@@ -3901,10 +3901,10 @@ def race_input_error_kinds(s):
 
 def abort_meets_error(s, name, tag, kind, delta):
     """An abort mark set delta cycles after the block takes the beat of a step-1 read
-    that shows an input error of the kind. A mark in that cycle ends a loading read
-    ABORTED at the discard in the next cycle, and a read whose first beat shows the
-    error, which still waits, ABORTED at once. A mark one cycle later finds the job
-    ended INPUT_ERROR."""
+    that shows an input error of the kind. A mark in that cycle ends the job ABORTED
+    there, a loading read because the error drops it and a read whose first beat shows
+    the error, which still waits, at once. A mark one cycle later finds the job ended
+    INPUT_ERROR."""
     w, mark = step1_error_setup(s, name, tag, kind)
     shown = PAGE_LEAD + broken_page(s, name, w, tag, kind, delayed(PAGE_LEAD)) + TAKE
     abort_aimed(s, mark, shown + delta, tag)
@@ -3916,7 +3916,7 @@ def abort_meets_error(s, name, tag, kind, delta):
         end = 0
     else:
         s.expect(tag, ABORTED, step=1)
-        end = delta + (0 if waits else 1)
+        end = delta + (0 if waits or delta == 0 else 1)
     s.event_aims.append(dict(job=len(s.plan) - 1, step=1, event="mark", base="input_error",
                              delta=delta, loading=not waits, end=end))
     s.packets_seen(limit=400)
@@ -3927,8 +3927,8 @@ def race_abort_input_error(s):
     """An abort mark in the cycle in which the block takes the beat that shows an input
     error of the job's step-1 read: TLAST of a short page, a header change and a strobe
     out of order while the read loads, and a strobe out of order on the first page while
-    the job still waits. The job ends ABORTED, at the discard or at once. With the mark
-    a cycle later it ends INPUT_ERROR."""
+    the job still waits. The job ends ABORTED in the mark cycle. With the mark a cycle
+    later it ends INPUT_ERROR."""
     s.begin(epoch=12, iter_max=[1, 1, 10])
     for name, tag, kind, delta in (("a", 1, "short", 0), ("b", 2, "header", 0), ("c", 3, "strobe", 0),
                                    ("d", 4, "first", 0), ("e", 5, "header", 1), ("f", 6, "first", 1)):

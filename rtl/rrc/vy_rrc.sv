@@ -615,12 +615,12 @@ module vy_rrc
   logic expire_abort;
   logic abandon_expire;
 
-  // An abort in the expiry cycle leaves the loading read to the discard that the mark
-  // starts, so the expiring job is not abandoned then
+  // A loading read marked up to this cycle is left to the discard that the mark starts,
+  // so neither its error response nor its expiry abandons it
   always_comb begin
     rsp_done       = out_done_q[rd_rsp_i.tag] || rsp_read_done;
     rsp_late       = rsp_err && out_cur_q[rd_rsp_i.tag] && rsp_done;
-    abandon_rsp    = rsp_loading && rsp_err && out_cur_q[rd_rsp_i.tag] && !rsp_done;
+    abandon_rsp    = rsp_loading && rsp_err && out_cur_q[rd_rsp_i.tag] && !rsp_done && !rsp_mark;
     expire_abort   = abort_valid_i && (abort_all_i || (abort_tag_i == expire_tag));
     abandon_expire = plain_loading && expire_valid && !expire_abort;
     timeout_o      = abandon_rsp || abandon_expire;
@@ -637,7 +637,7 @@ module vy_rrc
     plain_read_done,
     retry_state, retry_ended, retry_outcome, retry_create, retry_retry, retry_mark,
     retry_read_done, retry_loading,
-    rsp_state, rsp_ended, rsp_outcome, rsp_create, rsp_retry, rsp_mark, rsp_timeout,
+    rsp_state, rsp_ended, rsp_outcome, rsp_create, rsp_retry, rsp_timeout,
     head_ended, head_outcome, head_mark, head_read_done, head_loading, head_timeout,
     port_state, port_outcome, port_create, port_retry, port_mark, port_read_done,
     port_loading, port_timeout

@@ -42,6 +42,7 @@ module vy_rrc_job
 );
 
   logic ingest_hit;
+  logic abort_hit;
 
   always_comb begin
     job_state_e st;
@@ -49,6 +50,7 @@ module vy_rrc_job
     outcome_e   outcome;
 
     ingest_hit  = (ingest_ev_i.tag == tag_i);
+    abort_hit   = abort_valid_i && (abort_all_i || (abort_tag_i == tag_i));
     create_o    = ingest_ev_i.create && ingest_hit;
     st          = state_i;
     ended       = 1'b0;
@@ -80,10 +82,12 @@ module vy_rrc_job
         st          = JobHeld;
         read_done_o = out_i && out_cur_i;
       end
+      // An input error drops the read, which is the discard of a job marked up to
+      // this cycle
       if (ingest_ev_i.input_error && !ingest_ev_i.create &&
           ((st == JobWait) || (st == JobLoad))) begin
         ended   = 1'b1;
-        outcome = OutInputError;
+        outcome = (mark_i || abort_hit) ? OutAborted : OutInputError;
       end
     end
 
@@ -107,7 +111,7 @@ module vy_rrc_job
     end
 
     // Abort after creation, so a job created in the mark cycle takes the mark
-    if (!ended && abort_valid_i && (abort_all_i || (abort_tag_i == tag_i)) && (st != JobFree)) begin
+    if (!ended && abort_hit && (st != JobFree)) begin
       if (st == JobWait) begin
         ended   = 1'b1;
         outcome = OutAborted;
@@ -129,9 +133,10 @@ module vy_rrc_job
       end
     end
 
-    // Read response, an error before the read is complete ends the job
+    // Read response, an error before the read is complete ends the job. A marked
+    // loading job waits for its discard instead.
     if (!ended && rsp_err_i && (rsp_tag_i == tag_i) && out_cur_i && !out_done_i &&
-        !read_done_o && ((st == JobWait) || (st == JobLoad))) begin
+        !read_done_o && ((st == JobWait) || ((st == JobLoad) && !mark_o))) begin
       ended   = 1'b1;
       outcome = OutReadError;
     end

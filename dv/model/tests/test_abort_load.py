@@ -258,11 +258,12 @@ BROKEN = {
 @pytest.mark.parametrize("kind", sorted(BROKEN))
 @pytest.mark.parametrize("delta", [-1, 0, 1])
 def test_input_error_in_the_mark_cycle_of_a_loading_read(kind, delta):
-    # A mark up to the error cycle ends the job ABORTED at the discard in the cycle
-    # after the mark, and a mark one cycle after it finds the job ended INPUT_ERROR
+    # A mark a cycle before the error ends the job ABORTED at the discard in the error
+    # cycle, and a mark in the error cycle ends it ABORTED there, as the error drops the
+    # read. A mark one cycle after it finds the job ended INPUT_ERROR.
     mark = SHOWN + delta
     if delta <= 0:
-        outcome, end, other, other_end = ABORTED, mark + 1, INPUT_ERROR, SHOWN
+        outcome, end, other, other_end = ABORTED, SHOWN, INPUT_ERROR, SHOWN
     else:
         outcome, end, other, other_end = INPUT_ERROR, SHOWN, ABORTED, mark + 1
     model = judged_both_ways(lambda o, e: step1_meet(BROKEN[kind], mark, [], o, e),
@@ -299,23 +300,23 @@ def test_strobe_out_of_order_on_the_first_page_in_the_mark_cycle(delta):
 def test_event_aim_fails_a_mark_off_its_cycle(delta):
     # The aim of race_abort_input_error, met only by the mark in the error cycle
     mark = SHOWN + delta
-    outcome, end = (INPUT_ERROR, SHOWN) if delta > 0 else (ABORTED, mark + 1)
+    outcome, end = (INPUT_ERROR, SHOWN) if delta > 0 else (ABORTED, SHOWN)
     model = step1_meet(BROKEN["header"], mark, [], outcome, end)
     assert model.errors == []
-    aim = dict(job=0, step=1, event="mark", base="input_error", delta=0, loading=True, end=1)
+    aim = dict(job=0, step=1, event="mark", base="input_error", delta=0, loading=True, end=0)
     proof = check_event_aims(model, [aim])
     assert (proof != []) == (delta == 0)
     assert (model.errors == []) == (delta == 0)
 
 
 def test_event_aim_fails_a_read_that_does_not_load_or_ends_elsewhere():
-    model = step1_meet(BROKEN["header"], SHOWN, [], ABORTED, SHOWN + 1)
+    model = step1_meet(BROKEN["header"], SHOWN, [], ABORTED, SHOWN)
     aim = dict(job=0, step=1, event="mark", base="input_error", delta=0)
     assert check_event_aims(model, [dict(aim, loading=False)]) == []
     assert any("not loading then" in e for e in model.errors)
     model.errors = []
-    assert check_event_aims(model, [dict(aim, end=0)]) == []
-    assert any("the end +0 cycles from the input_error" in e for e in model.errors)
+    assert check_event_aims(model, [dict(aim, end=1)]) == []
+    assert any("the end +1 cycles from the input_error" in e for e in model.errors)
     model.errors = []
     assert check_event_aims(model, [dict(aim, event="response")]) == []
     assert any("needs a response" in e for e in model.errors)
@@ -325,12 +326,12 @@ def test_event_aim_fails_a_read_that_does_not_load_or_ends_elsewhere():
 def test_page_of_another_read_in_the_mark_cycle(delta):
     # The read stops after strobe 0, and the first beat of a stray step-2 page of tag 7,
     # accepted in 3100, waits in the input register in 3101. A mark there ends tag 3
-    # ABORTED at the discard, and that cycle stays an input stall. A mark a cycle later
-    # finds the job ended INPUT_ERROR.
+    # ABORTED in that cycle, as the input error drops the read, and the cycle stays an
+    # input stall. A mark a cycle later finds the job ended INPUT_ERROR.
     mark = 3101 + delta
     stray = header(7, 2, 0, 2)
     extra = [f"IB 3100 {stray:05x}", f"IE 3171 {stray:05x} 72"]
-    outcome, end = (ABORTED, mark + 1) if delta == 0 else (INPUT_ERROR, 3101)
+    outcome, end = (ABORTED, mark) if delta == 0 else (INPUT_ERROR, 3101)
     model = step1_meet([(3000, 0, 72, None)], mark, [], outcome, end, extra=extra)
     assert model.errors == []
     assert outcome_at(model) == (outcome, (end, end))

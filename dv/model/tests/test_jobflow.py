@@ -576,12 +576,13 @@ def test_header_change_on_tlast_of_a_short_page(one_job):
                                               (E0 - 1, ABORTED), (E0, INPUT_ERROR)])
 def test_abort_against_a_broken_page(one_job, accepted, outcome):
     # The mark is set in accepted + 2 and the loading read is discarded a cycle later.
-    # A mark up to the error cycle E0 + 1 ends the job ABORTED at the discard, and one
-    # after it finds the job ended. The page loads up to its TLAST at the latest.
+    # A mark before the error cycle E0 + 1 ends the job ABORTED at the discard, one in
+    # it ABORTED there, as the error drops the read, and one after it finds the job
+    # ended. The page loads up to its TLAST at the latest.
     mark = accepted + 2
     model = broken_page(one_job, 71, None, extra=abort_write(accepted))
     job = model.jobs[0]
-    end = mark + 1 if outcome == ABORTED else E0 + 1
+    end = min(mark + 1, E0 + 1)
     assert job.allowed[0][0] == outcome
     assert job.end_window == (end, end)
     assert model.loads[(0, id(job.pages[0][0]))] == (E0 - 69, min(end, E0 + 1))

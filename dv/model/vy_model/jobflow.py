@@ -704,9 +704,11 @@ class FlowModel:
         error cycle holds the error off, and the job ends ABORTED at the discard. A job
         that ends in its creation cycle keeps its outcome."""
         loading = job.created
-        held = [(mark, self.discard(job, 0, mark, "loading", loading))
-                for mark in self.marks_for(job, job.created) if mark <= error and error > loading]
+        marks = [mark for mark in self.marks_for(job, job.created) if mark <= error and error > loading]
+        # The error drops the read, which is the discard of a job marked in that cycle
+        held = [(mark, self.discard(job, 0, mark, "loading", loading)) for mark in marks if mark < error]
         events = [(gone, 0, ABORTED) for _, gone in held]
+        events += [(error, 0, ABORTED) for mark in marks if mark == error]
         if not held_off(error, held):
             events.append((error, 1, INPUT_ERROR))
         reached = self.wait_expiry(job.created + 1)
@@ -944,9 +946,11 @@ class FlowModel:
         # beat, unless that beat shows an input error.
         events, held = [], []
         loading = pages[0].taken_first if pages and pages[0].error != pages[0].taken_first else NEVER
+        intrusion = self.intrusion(pages[:count], count) if broken == NEVER else NEVER
         for mark in self.marks_for(job, queued + 1):
-            # A loading read ends once the input has discarded it
-            if loading <= mark < complete:
+            # A loading read ends once the input has discarded it. An input error in the
+            # mark cycle drops the read there, which is its discard.
+            if loading <= mark < complete and mark != min(broken, intrusion):
                 held.append((mark, self.discard(job, step, mark, "loading", loading)))
                 events.append((held[-1][1], 0, ABORTED))
             else:
@@ -954,7 +958,6 @@ class FlowModel:
         for s, rsp in job.responses:
             if s == step and rsp["error"]:
                 events.append((rsp["cycle"], 2, READ_ERROR))
-        intrusion = self.intrusion(pages[:count], count) if broken == NEVER else NEVER
         if min(broken, intrusion) < NEVER:
             events.append((min(broken, intrusion), 1, INPUT_ERROR))
         # A reset removes the job while it waits
@@ -985,7 +988,8 @@ class FlowModel:
         # The first beat of another read stalls the input while the read is incomplete,
         # also when an abort mark holds the input error off
         ended, _, outcome = events[0]
-        if intrusion <= ended and (outcome == INPUT_ERROR or held_off(intrusion, held)):
+        if intrusion <= ended and (outcome == INPUT_ERROR or intrusion == ended or
+                                   held_off(intrusion, held)):
             self.intrusions.append(intrusion)
         job.allowed = [(outcome, step, None)]
         job.end_window = span(ended)

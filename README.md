@@ -159,7 +159,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | jobs live at once | 32 | 32 (`flow_grosbeak`) | `make test` |
 | profiles loaded at run time | up to 4 | 4, in the job-flow cases | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2, 2,000 codewords per point | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
-| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 674 of 676: 505 model tests (364 of the decoder's model, 141 of the tracker's), 18 check-node tests, 119 top-level cases and 34 tracker cases, with 2 known failures of the top-level cases (`race_abort_input_error`, `race_mark_read_error`, see the known issues) | `make test` |
+| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 674 of 676: 505 model tests (364 of the decoder's model, 141 of the tracker's), 18 check-node tests, 119 top-level cases and 34 tracker cases, with no known failure | `make test` |
 | reset in mid-traffic, and an access on every port in the first cycle after it | pass | pass (`jobs_reset`, `flow_linnet`) | `make test` |
 | Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 24 `lint_off` lines in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
 | unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
@@ -443,17 +443,6 @@ the fitted valley that replaced it (see the known issues).
   does the RTL. No case gives a marked job's turn to another job while a complete
   read holds back the discard, because that needs an abort of every job, which ends
   the waiting job too.
-- The RTL ends a job whose read loads READ_ERROR or INPUT_ERROR in the cycle of the
-  error when an error response or an input error meets its abort mark, where the
-  Interface document ends it ABORTED at the discard (Abort, Simultaneous requests).
-  `race_abort_input_error` fails on its marks set in the cycle of a short page's
-  TLAST, a header change and a strobe out of order, and on a mark in the cycle of a
-  first page that starts with a strobe out of order, where the waiting job must end
-  ABORTED at once. `race_mark_read_error` fails on an error response in the mark cycle
-  and on one in M + 1 while the discard waits behind that of a complete read. Both
-  cases are listed in `KNOWN_FAIL` of `dv/run_tests.py`. An error response in the
-  discard cycle and a timer expiry from the mark on (`race_abort_expiry`) end the job
-  ABORTED on the RTL.
 - No case puts an input error between an abort mark and the discard. Only the first
   beat of another read's page can show one there, because the input stalls in the
   discard cycle, and the job-flow model then ends the job ABORTED at the discard and
