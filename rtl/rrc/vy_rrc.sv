@@ -200,6 +200,29 @@ module vy_rrc
     .so_o          (so_o)
   );
 
+  // Events by tag. Each event tag is decoded once here, where synthesis can buffer it,
+  // because a net into the kept job instances is not buffered and the end decision
+  // alone would drive every instance's compare.
+  logic [Tags-1:0] ingest_hit;
+  logic [Tags-1:0] conv_release_hit;
+  logic [Tags-1:0] wait_release_hit;
+  logic [Tags-1:0] dec_start_hit;
+  logic [Tags-1:0] abort_hit;
+  logic [Tags-1:0] dec_end_hit;
+  logic [Tags-1:0] rsp_err_hit;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Tags; t++) begin
+      ingest_hit[t]       = (ingest_ev_i.tag == TagW'(t));
+      conv_release_hit[t] = conv_release_i && (conv_release_tag_i == TagW'(t));
+      wait_release_hit[t] = wait_release_i && (wait_release_tag_i == TagW'(t));
+      dec_start_hit[t]    = dec_start_i && (dec_start_tag_i == TagW'(t));
+      abort_hit[t]        = abort_valid_i && (abort_all_i || (abort_tag_i == TagW'(t)));
+      dec_end_hit[t]      = dec_end_valid_i && (dec_end_i.tag == TagW'(t));
+      rsp_err_hit[t]      = rsp_err && (rd_rsp_i.tag == TagW'(t));
+    end
+  end
+
   // Events of every job. Synthesis assumes that every input arrives at the clock edge,
   // and in flat logic it put the wait release and the end decision, which arrive at
   // 60 % of the period, behind the long paths from the timers and the FIFO heads. Each
@@ -217,28 +240,21 @@ module vy_rrc
   for (genvar t = 0; t < Tags; t++) begin : g_job
     (* keep_hierarchy *)
     vy_rrc_job u_job (
-      .tag_i             (TagW'(t)),
       .state_i           (state_q[t]),
       .mark_i            (mark_q[t]),
       .out_i             (out_q[t]),
       .out_cur_i         (out_cur_q[t]),
       .out_done_i        (out_done_q[t]),
       .ingest_ev_i       (ingest_ev_i),
-      .conv_release_i    (conv_release_i),
-      .conv_release_tag_i(conv_release_tag_i),
-      .wait_release_i    (wait_release_i),
-      .wait_release_tag_i(wait_release_tag_i),
-      .dec_start_i       (dec_start_i),
-      .dec_start_tag_i   (dec_start_tag_i),
-      .abort_valid_i     (abort_valid_i),
-      .abort_all_i       (abort_all_i),
-      .abort_tag_i       (abort_tag_i),
-      .dec_end_valid_i   (dec_end_valid_i),
-      .dec_end_tag_i     (dec_end_i.tag),
+      .ingest_hit_i      (ingest_hit[t]),
+      .conv_release_hit_i(conv_release_hit[t]),
+      .wait_release_hit_i(wait_release_hit[t]),
+      .dec_start_hit_i   (dec_start_hit[t]),
+      .abort_hit_i       (abort_hit[t]),
+      .dec_end_hit_i     (dec_end_hit[t]),
       .dec_end_emit_i    (dec_end_i.emit),
       .dec_end_aborted_i (dec_end_i.aborted),
-      .rsp_err_i         (rsp_err),
-      .rsp_tag_i         (rd_rsp_i.tag),
+      .rsp_err_hit_i     (rsp_err_hit[t]),
       .expire_i          (expire_hit[t]),
       .state_o           (job_state[t]),
       .ended_o           (job_ended[t]),
@@ -352,6 +368,27 @@ module vy_rrc
     end
   end
 
+  // Early events of that job, by the same choice
+  logic expire_ingest_hit;
+  logic expire_conv_release_hit;
+  logic expire_dec_start_hit;
+  logic expire_abort_hit;
+  logic expire_rsp_err_hit;
+
+  assign expire_ingest_hit       = |(expire_first & ingest_hit);
+  assign expire_conv_release_hit = |(expire_first & conv_release_hit);
+  assign expire_dec_start_hit    = |(expire_first & dec_start_hit);
+  assign expire_abort_hit        = |(expire_first & abort_hit);
+  assign expire_rsp_err_hit      = |(expire_first & rsp_err_hit);
+
+  // The late events are matched against the encoded tag, which takes fewer levels
+  // after them than a pick from their one-hot vectors
+  logic expire_wait_release_hit;
+  logic expire_dec_end_hit;
+
+  assign expire_wait_release_hit = wait_release_i && (wait_release_tag_i == expire_tag);
+  assign expire_dec_end_hit      = dec_end_valid_i && (dec_end_i.tag == expire_tag);
+
   job_state_e plain_state;
   logic       plain_ended;
   outcome_e   plain_outcome;
@@ -373,28 +410,21 @@ module vy_rrc
   logic       timeout_event;
 
   vy_rrc_job u_expire_plain (
-    .tag_i             (expire_tag),
     .state_i           (expire_state),
     .mark_i            (expire_mark),
     .out_i             (expire_out),
     .out_cur_i         (expire_out_cur),
     .out_done_i        (expire_out_done),
     .ingest_ev_i       (ingest_ev_i),
-    .conv_release_i    (conv_release_i),
-    .conv_release_tag_i(conv_release_tag_i),
-    .wait_release_i    (1'b0),
-    .wait_release_tag_i(wait_release_tag_i),
-    .dec_start_i       (dec_start_i),
-    .dec_start_tag_i   (dec_start_tag_i),
-    .abort_valid_i     (abort_valid_i),
-    .abort_all_i       (abort_all_i),
-    .abort_tag_i       (abort_tag_i),
-    .dec_end_valid_i   (1'b0),
-    .dec_end_tag_i     (dec_end_i.tag),
-    .dec_end_emit_i    (dec_end_i.emit),
-    .dec_end_aborted_i (dec_end_i.aborted),
-    .rsp_err_i         (rsp_err),
-    .rsp_tag_i         (rd_rsp_i.tag),
+    .ingest_hit_i      (expire_ingest_hit),
+    .conv_release_hit_i(expire_conv_release_hit),
+    .wait_release_hit_i(1'b0),
+    .dec_start_hit_i   (expire_dec_start_hit),
+    .abort_hit_i       (expire_abort_hit),
+    .dec_end_hit_i     (1'b0),
+    .dec_end_emit_i    (1'b0),
+    .dec_end_aborted_i (1'b0),
+    .rsp_err_hit_i     (expire_rsp_err_hit),
     .expire_i          (expire_valid),
     .state_o           (plain_state),
     .ended_o           (plain_ended),
@@ -408,28 +438,21 @@ module vy_rrc
   );
 
   vy_rrc_job u_expire_retry (
-    .tag_i             (expire_tag),
     .state_i           (expire_state),
     .mark_i            (expire_mark),
     .out_i             (expire_out),
     .out_cur_i         (expire_out_cur),
     .out_done_i        (expire_out_done),
     .ingest_ev_i       (ingest_ev_i),
-    .conv_release_i    (conv_release_i),
-    .conv_release_tag_i(conv_release_tag_i),
-    .wait_release_i    (1'b0),
-    .wait_release_tag_i(wait_release_tag_i),
-    .dec_start_i       (dec_start_i),
-    .dec_start_tag_i   (dec_start_tag_i),
-    .abort_valid_i     (abort_valid_i),
-    .abort_all_i       (abort_all_i),
-    .abort_tag_i       (abort_tag_i),
-    .dec_end_valid_i   (1'b1),
-    .dec_end_tag_i     (expire_tag),
+    .ingest_hit_i      (expire_ingest_hit),
+    .conv_release_hit_i(expire_conv_release_hit),
+    .wait_release_hit_i(1'b0),
+    .dec_start_hit_i   (expire_dec_start_hit),
+    .abort_hit_i       (expire_abort_hit),
+    .dec_end_hit_i     (1'b1),
     .dec_end_emit_i    (1'b0),
     .dec_end_aborted_i (1'b0),
-    .rsp_err_i         (rsp_err),
-    .rsp_tag_i         (rd_rsp_i.tag),
+    .rsp_err_hit_i     (expire_rsp_err_hit),
     .expire_i          (expire_valid),
     .state_o           (retry_state),
     .ended_o           (retry_ended),
@@ -444,19 +467,19 @@ module vy_rrc
 
   (* keep_hierarchy *)
   vy_rrc_expire u_expire (
-    .expire_tag_i      (expire_tag),
     .plain_i           (plain_timeout),
     .retry_i           (retry_timeout),
-    .wait_release_i    (wait_release_i),
-    .wait_release_tag_i(wait_release_tag_i),
-    .dec_end_valid_i   (dec_end_valid_i),
-    .dec_end_tag_i     (dec_end_i.tag),
+    .wait_release_hit_i(expire_wait_release_hit),
+    .dec_end_hit_i     (expire_dec_end_hit),
     .dec_end_emit_i    (dec_end_i.emit),
     .dec_end_aborted_i (dec_end_i.aborted),
     .timeout_o         (timeout_event)
   );
 
-  // Job of the read response
+  // Job of the read response. Only its loading and read-done bits are used, and both
+  // are formed ahead of the later events, so those are tied off. That keeps the wait
+  // release and the end decision structurally off the abandon port, where synthesis
+  // sharing logic inside the kept instance had made a path to timeout_tag_o.
   job_state_e rsp_state;
   logic       rsp_ended;
   outcome_e   rsp_outcome;
@@ -469,29 +492,22 @@ module vy_rrc
 
   (* keep_hierarchy *)
   vy_rrc_job u_rsp (
-    .tag_i             (rd_rsp_i.tag),
     .state_i           (state_q[rd_rsp_i.tag]),
     .mark_i            (mark_q[rd_rsp_i.tag]),
     .out_i             (out_q[rd_rsp_i.tag]),
     .out_cur_i         (out_cur_q[rd_rsp_i.tag]),
     .out_done_i        (out_done_q[rd_rsp_i.tag]),
     .ingest_ev_i       (ingest_ev_i),
-    .conv_release_i    (conv_release_i),
-    .conv_release_tag_i(conv_release_tag_i),
-    .wait_release_i    (wait_release_i),
-    .wait_release_tag_i(wait_release_tag_i),
-    .dec_start_i       (dec_start_i),
-    .dec_start_tag_i   (dec_start_tag_i),
-    .abort_valid_i     (abort_valid_i),
-    .abort_all_i       (abort_all_i),
-    .abort_tag_i       (abort_tag_i),
-    .dec_end_valid_i   (dec_end_valid_i),
-    .dec_end_tag_i     (dec_end_i.tag),
-    .dec_end_emit_i    (dec_end_i.emit),
-    .dec_end_aborted_i (dec_end_i.aborted),
-    .rsp_err_i         (rsp_err),
-    .rsp_tag_i         (rd_rsp_i.tag),
-    .expire_i          (expire_valid && expire_first[rd_rsp_i.tag]),
+    .ingest_hit_i      (ingest_ev_i.tag == rd_rsp_i.tag),
+    .conv_release_hit_i(conv_release_i && (conv_release_tag_i == rd_rsp_i.tag)),
+    .wait_release_hit_i(1'b0),
+    .dec_start_hit_i   (1'b0),
+    .abort_hit_i       (1'b0),
+    .dec_end_hit_i     (1'b0),
+    .dec_end_emit_i    (1'b0),
+    .dec_end_aborted_i (1'b0),
+    .rsp_err_hit_i     (1'b0),
+    .expire_i          (1'b0),
     .state_o           (rsp_state),
     .ended_o           (rsp_ended),
     .outcome_o         (rsp_outcome),
@@ -523,30 +539,55 @@ module vy_rrc
   logic       port_loading;
   logic       port_timeout;
 
+  // Events matched against the two request tags
+  typedef struct packed {
+    logic ingest;
+    logic conv_release;
+    logic wait_release;
+    logic dec_start;
+    logic abort_job;
+    logic dec_end;
+    logic rsp_err;
+  } hit_t;
+
+  hit_t head_hit;
+  hit_t port_hit;
+
+  always_comb begin
+    head_hit.ingest       = (ingest_ev_i.tag == req_tag);
+    head_hit.conv_release = conv_release_i && (conv_release_tag_i == req_tag);
+    head_hit.wait_release = wait_release_i && (wait_release_tag_i == req_tag);
+    head_hit.dec_start    = dec_start_i && (dec_start_tag_i == req_tag);
+    head_hit.abort_job    = abort_valid_i && (abort_all_i || (abort_tag_i == req_tag));
+    head_hit.dec_end      = dec_end_valid_i && (dec_end_i.tag == req_tag);
+    head_hit.rsp_err      = rsp_err && (rd_rsp_i.tag == req_tag);
+
+    port_hit.ingest       = (ingest_ev_i.tag == rd_req_o.tag);
+    port_hit.conv_release = conv_release_i && (conv_release_tag_i == rd_req_o.tag);
+    port_hit.wait_release = wait_release_i && (wait_release_tag_i == rd_req_o.tag);
+    port_hit.dec_start    = dec_start_i && (dec_start_tag_i == rd_req_o.tag);
+    port_hit.abort_job    = abort_valid_i && (abort_all_i || (abort_tag_i == rd_req_o.tag));
+    port_hit.dec_end      = dec_end_valid_i && (dec_end_i.tag == rd_req_o.tag);
+    port_hit.rsp_err      = rsp_err && (rd_rsp_i.tag == rd_req_o.tag);
+  end
+
   (* keep_hierarchy *)
   vy_rrc_job u_head (
-    .tag_i             (req_tag),
     .state_i           (state_q[req_tag]),
     .mark_i            (mark_q[req_tag]),
     .out_i             (out_q[req_tag]),
     .out_cur_i         (out_cur_q[req_tag]),
     .out_done_i        (out_done_q[req_tag]),
     .ingest_ev_i       (ingest_ev_i),
-    .conv_release_i    (conv_release_i),
-    .conv_release_tag_i(conv_release_tag_i),
-    .wait_release_i    (wait_release_i),
-    .wait_release_tag_i(wait_release_tag_i),
-    .dec_start_i       (dec_start_i),
-    .dec_start_tag_i   (dec_start_tag_i),
-    .abort_valid_i     (abort_valid_i),
-    .abort_all_i       (abort_all_i),
-    .abort_tag_i       (abort_tag_i),
-    .dec_end_valid_i   (dec_end_valid_i),
-    .dec_end_tag_i     (dec_end_i.tag),
+    .ingest_hit_i      (head_hit.ingest),
+    .conv_release_hit_i(head_hit.conv_release),
+    .wait_release_hit_i(head_hit.wait_release),
+    .dec_start_hit_i   (head_hit.dec_start),
+    .abort_hit_i       (head_hit.abort_job),
+    .dec_end_hit_i     (head_hit.dec_end),
     .dec_end_emit_i    (dec_end_i.emit),
     .dec_end_aborted_i (dec_end_i.aborted),
-    .rsp_err_i         (rsp_err),
-    .rsp_tag_i         (rd_rsp_i.tag),
+    .rsp_err_hit_i     (head_hit.rsp_err),
     .expire_i          (expire_valid && expire_first[req_tag]),
     .state_o           (head_state),
     .ended_o           (head_ended),
@@ -561,28 +602,21 @@ module vy_rrc
 
   (* keep_hierarchy *)
   vy_rrc_job u_port (
-    .tag_i             (rd_req_o.tag),
     .state_i           (state_q[rd_req_o.tag]),
     .mark_i            (mark_q[rd_req_o.tag]),
     .out_i             (out_q[rd_req_o.tag]),
     .out_cur_i         (out_cur_q[rd_req_o.tag]),
     .out_done_i        (out_done_q[rd_req_o.tag]),
     .ingest_ev_i       (ingest_ev_i),
-    .conv_release_i    (conv_release_i),
-    .conv_release_tag_i(conv_release_tag_i),
-    .wait_release_i    (wait_release_i),
-    .wait_release_tag_i(wait_release_tag_i),
-    .dec_start_i       (dec_start_i),
-    .dec_start_tag_i   (dec_start_tag_i),
-    .abort_valid_i     (abort_valid_i),
-    .abort_all_i       (abort_all_i),
-    .abort_tag_i       (abort_tag_i),
-    .dec_end_valid_i   (dec_end_valid_i),
-    .dec_end_tag_i     (dec_end_i.tag),
+    .ingest_hit_i      (port_hit.ingest),
+    .conv_release_hit_i(port_hit.conv_release),
+    .wait_release_hit_i(port_hit.wait_release),
+    .dec_start_hit_i   (port_hit.dec_start),
+    .abort_hit_i       (port_hit.abort_job),
+    .dec_end_hit_i     (port_hit.dec_end),
     .dec_end_emit_i    (dec_end_i.emit),
     .dec_end_aborted_i (dec_end_i.aborted),
-    .rsp_err_i         (rsp_err),
-    .rsp_tag_i         (rd_rsp_i.tag),
+    .rsp_err_hit_i     (port_hit.rsp_err),
     .expire_i          (expire_valid && expire_first[rd_req_o.tag]),
     .state_o           (port_state),
     .ended_o           (port_ended),
@@ -691,7 +725,7 @@ module vy_rrc
   // Marks as the end decision sees them, with an abort that arrives in its cycle
   always_comb begin
     for (int unsigned t = 0; t < Tags; t++) begin
-      abort_now_o[t] = mark_q[t] || (abort_valid_i && (abort_all_i || (abort_tag_i == TagW'(t))));
+      abort_now_o[t] = mark_q[t] || abort_hit[t];
     end
   end
   assign live_jobs_o = live_q;

@@ -1,34 +1,28 @@
 // Events of one job in one cycle, applied in a fixed order: creation, input side,
 // release by the holders, wait release, decode start, abort, end decision, read
 // response and timer. vy_rrc keeps one per tag for the job contexts, and more for the
-// single tags behind its abort-chain outputs and its request port.
+// single tags behind its abort-chain outputs and its request port. vy_rrc matches the
+// event tags against the job's tag, so each event arrives here as a hit bit.
 module vy_rrc_job
   import vy_pkg::*;
 (
-  input logic       [TagW-1:0] tag_i,
-  input job_state_e            state_i,
-  input logic                  mark_i,
-  input logic                  out_i,
-  input logic                  out_cur_i,
-  input logic                  out_done_i,
+  input job_state_e state_i,
+  input logic       mark_i,
+  input logic       out_i,
+  input logic       out_cur_i,
+  input logic       out_done_i,
 
-  input ingest_ev_t            ingest_ev_i,
-  input logic                  conv_release_i,
-  input logic       [TagW-1:0] conv_release_tag_i,
-  input logic                  wait_release_i,
-  input logic       [TagW-1:0] wait_release_tag_i,
-  input logic                  dec_start_i,
-  input logic       [TagW-1:0] dec_start_tag_i,
-  input logic                  abort_valid_i,
-  input logic                  abort_all_i,
-  input logic       [TagW-1:0] abort_tag_i,
-  input logic                  dec_end_valid_i,
-  input logic       [TagW-1:0] dec_end_tag_i,
-  input logic                  dec_end_emit_i,
-  input logic                  dec_end_aborted_i,
-  input logic                  rsp_err_i,
-  input logic       [TagW-1:0] rsp_tag_i,
-  input logic                  expire_i,
+  input ingest_ev_t ingest_ev_i,
+  input logic       ingest_hit_i,
+  input logic       conv_release_hit_i,
+  input logic       wait_release_hit_i,
+  input logic       dec_start_hit_i,
+  input logic       abort_hit_i,
+  input logic       dec_end_hit_i,
+  input logic       dec_end_emit_i,
+  input logic       dec_end_aborted_i,
+  input logic       rsp_err_hit_i,
+  input logic       expire_i,
 
   output job_state_e state_o,
   output logic       ended_o,
@@ -41,15 +35,12 @@ module vy_rrc_job
   output logic       timeout_o
 );
 
-  logic ingest_hit;
-
   always_comb begin
     job_state_e st;
     logic       ended;
     outcome_e   outcome;
 
-    ingest_hit  = (ingest_ev_i.tag == tag_i);
-    create_o    = ingest_ev_i.create && ingest_hit;
+    create_o    = ingest_ev_i.create && ingest_hit_i;
     st          = state_i;
     ended       = 1'b0;
     outcome     = OutAborted;
@@ -72,7 +63,7 @@ module vy_rrc_job
     end
 
     // Input side
-    if (ingest_hit) begin
+    if (ingest_hit_i) begin
       if (ingest_ev_i.read_start && (st == JobWait)) begin
         st = JobLoad;
       end
@@ -88,8 +79,7 @@ module vy_rrc_job
     end
 
     // Holders give the data back
-    if (!ended && conv_release_i && (conv_release_tag_i == tag_i) &&
-        ((st == JobLoad) || (st == JobHeld))) begin
+    if (!ended && conv_release_hit_i && ((st == JobLoad) || (st == JobHeld))) begin
       ended   = 1'b1;
       outcome = OutAborted;
     end
@@ -98,16 +88,16 @@ module vy_rrc_job
     // makes one
     loading_o = !ended && (st == JobLoad);
 
-    if (!ended && wait_release_i && (wait_release_tag_i == tag_i) && (st == JobHeld)) begin
+    if (!ended && wait_release_hit_i && (st == JobHeld)) begin
       ended   = 1'b1;
       outcome = OutAborted;
     end
-    if (!ended && dec_start_i && (dec_start_tag_i == tag_i) && (st == JobHeld)) begin
+    if (!ended && dec_start_hit_i && (st == JobHeld)) begin
       st = JobDecode;
     end
 
     // Abort after creation, so a job created in the mark cycle takes the mark
-    if (!ended && abort_valid_i && (abort_all_i || (abort_tag_i == tag_i)) && (st != JobFree)) begin
+    if (!ended && abort_hit_i && (st != JobFree)) begin
       if (st == JobWait) begin
         ended   = 1'b1;
         outcome = OutAborted;
@@ -117,7 +107,7 @@ module vy_rrc_job
     end
 
     // End decision of a decode
-    if (!ended && dec_end_valid_i && (dec_end_tag_i == tag_i) && (st == JobDecode)) begin
+    if (!ended && dec_end_hit_i && (st == JobDecode)) begin
       if (dec_end_emit_i) begin
         st = JobEnd;
       end else if (dec_end_aborted_i || mark_o) begin
@@ -130,8 +120,8 @@ module vy_rrc_job
     end
 
     // Read response, an error before the read is complete ends the job
-    if (!ended && rsp_err_i && (rsp_tag_i == tag_i) && out_cur_i && !out_done_i &&
-        !read_done_o && ((st == JobWait) || (st == JobLoad))) begin
+    if (!ended && rsp_err_hit_i && out_cur_i && !out_done_i && !read_done_o &&
+        ((st == JobWait) || (st == JobLoad))) begin
       ended   = 1'b1;
       outcome = OutReadError;
     end
@@ -148,10 +138,12 @@ module vy_rrc_job
     outcome_o = outcome;
   end
 
-  // Dropped pages, protocol errors and the fields of a new job are not job events
+  // Dropped pages, protocol errors and the fields of a new job are not job events, and
+  // the tag comes in as ingest_hit_i
   logic unused_ingest;
   assign unused_ingest = ^{
-    ingest_ev_i.drop, ingest_ev_i.proto_err, ingest_ev_i.profile, ingest_ev_i.last_step
+    ingest_ev_i.tag, ingest_ev_i.drop, ingest_ev_i.proto_err, ingest_ev_i.profile,
+    ingest_ev_i.last_step
   };
 
 endmodule

@@ -174,7 +174,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | `make formal` on 8 cores | none | 9.4 minutes (563 s) wall and 1,212 s of CPU time (1,188 s user, 24 s system) for the 7 proofs, on the shared machine at a load of 20 to 40 | `make formal` |
 | `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | 34.8 minutes (2,089 s) of wall time and 144.8 minutes of CPU time (138.7 user, 6.1 system) on 8 cores, beside a layout and, from its middle, `make synth` and `make gate`. The CPU time is within 4 % of the limit. No 2-core run has been tried | `.ci/run` |
 | lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 12.2 minutes (733 s) in the `.ci/run` above, on coverage builds beside a layout | `make lint elab test` |
-| size of the RTL | 7,000 to 9,500 lines, a guide only | 9,877 lines of SystemVerilog in `rtl/` outside `rtl/track`, above the guide, mostly because the six instances of `vy_rrc_job` in `vy_rrc` each list their 32 ports, and 2,544 in the tracker's `rtl/track` | none |
+| size of the RTL | 7,000 to 9,500 lines, a guide only | 9,899 lines of SystemVerilog in `rtl/` outside `rtl/track`, above the guide, mostly because the six instances of `vy_rrc_job` in `vy_rrc` each list their 25 ports, and 2,544 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 14,127 to 14,613 in the lanes (8,409 to 8,853 without the selector), and 14,567 for `vy_ecn` synthesized alone as its layout unit | `make synth` |
 | cells of the whole design | 0.7 to 1 million | 1,326,877 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 17 minutes beside a layout and a `.ci/run` | `make synth` |
 | macros | about 280 register files and 32 RAMs | 305 `fakeregfile_128x64` (177 in the top, 4 in each lane) and 32 `fakeram_256x64` | `make synth` |
