@@ -372,9 +372,11 @@ response and the two requests take hits that ``vy_rrc`` forms against their own 
 because a compare of two tags puts fewer levels after a late input than a pick from
 the one-hot vectors by an encoded tag.
 
-The response copy only gives the loading and read-done bits to the abandon port and
-the response events, and both are formed before the wait release, the decode start,
-the abort and the end decision are applied. Those inputs of that copy are tied off.
+The response copy only gives the loading, read-done and mark bits to the abandon
+port and the response events. The first two are formed before the wait release, the
+decode start, the abort and the end decision are applied, and the mark depends on the
+abort alone, so the other three inputs of that copy are tied off. The mark keeps the
+abandon port off a loading read whose abort mark is set, which the discard ends.
 Synthesis shares logic inside a kept instance, so with them connected it made a
 structural path from ``dec_end_i`` to ``timeout_tag_o`` that no cycle can use.
 

@@ -476,10 +476,10 @@ module vy_rrc
     .timeout_o         (timeout_event)
   );
 
-  // Job of the read response. Only its loading and read-done bits are used, and both
-  // are formed ahead of the later events, so those are tied off. That keeps the wait
-  // release and the end decision structurally off the abandon port, where synthesis
-  // sharing logic inside the kept instance had made a path to timeout_tag_o.
+  // Job of the read response. Only its loading, read-done and mark bits are used, and
+  // none of them depends on the wait release, the decode start or the end decision, so
+  // those are tied off. That keeps them structurally off the abandon port, where
+  // synthesis sharing logic inside the kept instance had made a path to timeout_tag_o.
   job_state_e rsp_state;
   logic       rsp_ended;
   outcome_e   rsp_outcome;
@@ -502,7 +502,7 @@ module vy_rrc
     .conv_release_hit_i(conv_release_i && (conv_release_tag_i == rd_rsp_i.tag)),
     .wait_release_hit_i(1'b0),
     .dec_start_hit_i   (1'b0),
-    .abort_hit_i       (1'b0),
+    .abort_hit_i       (abort_valid_i && (abort_all_i || (abort_tag_i == rd_rsp_i.tag))),
     .dec_end_hit_i     (1'b0),
     .dec_end_emit_i    (1'b0),
     .dec_end_aborted_i (1'b0),
@@ -646,7 +646,6 @@ module vy_rrc
   logic rsp_done;
   logic rsp_late;
   logic abandon_rsp;
-  logic rsp_abort;
   logic expire_abort;
   logic abandon_expire;
 
@@ -655,9 +654,7 @@ module vy_rrc
   always_comb begin
     rsp_done       = out_done_q[rd_rsp_i.tag] || rsp_read_done;
     rsp_late       = rsp_err && out_cur_q[rd_rsp_i.tag] && rsp_done;
-    rsp_abort      = mark_q[rd_rsp_i.tag] ||
-        (abort_valid_i && (abort_all_i || (abort_tag_i == rd_rsp_i.tag)));
-    abandon_rsp    = rsp_loading && rsp_err && out_cur_q[rd_rsp_i.tag] && !rsp_done && !rsp_abort;
+    abandon_rsp    = rsp_loading && rsp_err && out_cur_q[rd_rsp_i.tag] && !rsp_done && !rsp_mark;
     expire_abort   = abort_valid_i && (abort_all_i || (abort_tag_i == expire_tag));
     abandon_expire = plain_loading && expire_valid && !expire_abort;
     timeout_o      = abandon_rsp || abandon_expire;
@@ -674,7 +671,7 @@ module vy_rrc
     plain_read_done,
     retry_state, retry_ended, retry_outcome, retry_create, retry_retry, retry_mark,
     retry_read_done, retry_loading,
-    rsp_state, rsp_ended, rsp_outcome, rsp_create, rsp_retry, rsp_mark, rsp_timeout,
+    rsp_state, rsp_ended, rsp_outcome, rsp_create, rsp_retry, rsp_timeout,
     head_ended, head_outcome, head_mark, head_read_done, head_loading, head_timeout,
     port_state, port_outcome, port_create, port_retry, port_mark, port_read_done,
     port_loading, port_timeout
