@@ -205,8 +205,9 @@ aim                                      counted when
 =======================================  ===============================================
 
 ``--coverage`` builds with Verilator line and user coverage, writes one data file per
-case under ``<build>/coverage`` and merges them into ``merged.info``. ``--known-fail NAME`` lets a
-listed case fail without failing the run, and ``--rtl`` takes another file list of
+case under ``<build>/coverage`` and merges them into ``merged.info``. ``--known-fail NAME``
+lets a listed case fail without failing the run (``make test`` passes the names of
+``TRACK_KNOWN_FAIL`` in ``dv/run_tests.py``, which is empty), and ``--rtl`` takes another file list of
 the design. At the default ``Blocks`` of 2,048 each reset costs a 2,052-cycle sweep
 before the streams are taken. The four builds (2,048, 64, 5 and 1 blocks) take 20 to 40 s
 each. ``closed_loop_drift`` takes about 19 s of CPU time on one worker, and the other

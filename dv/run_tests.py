@@ -19,6 +19,9 @@ PYTEST = re.compile(r"(?:(\d+) failed, )?(\d+) passed")
 # reason only
 KNOWN_FAIL = {}
 
+# Tracker cases that fail on the current RTL, listed in doc/track_verification.rst
+TRACK_KNOWN_FAIL = []
+
 # Memory of one job: a top-level simulation takes under 50 MB, but a build beside it
 # takes about 1 GB for Verilator and 0.5 GB for each compiler
 JOB_MEMORY = 1 << 30
@@ -67,7 +70,8 @@ def suites(build, jobs, coverage):
                  *(f"--known-fail={name}={reason}" for name, reason in KNOWN_FAIL.items())],
          3000, 0),
         ("track", [sys.executable, "dv/track_tb/run_track.py", "--build", str(benches / "track"),
-                   "--jobs", jobs, *extra], 1200, 5),
+                   "--jobs", jobs, *extra, *(f"--known-fail={name}" for name in TRACK_KNOWN_FAIL)],
+         1200, 5),
     ]
 
 
