@@ -166,10 +166,10 @@ endif
 
 # Submodules of vy_synd laid out on their own
 
-# With the margin of 20 ps vy_synd_prod and vy_regs still missed hold at BC after
-# routing, by 2.1 ps between two flops and by 0.4 ps at a macro pin, so they repair to
-# twice that
-ifneq ($(filter vy_synd_prod vy_regs,$(DESIGN_NAME)),)
+# With the margin of 20 ps vy_synd_prod, vy_regs and vy_ingest_llr still missed hold at
+# BC after routing, by 2.1, 0.4 and 2.3 ps between two flops or at a macro pin, so they
+# repair to twice that
+ifneq ($(filter vy_synd_prod vy_regs vy_ingest_llr,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
