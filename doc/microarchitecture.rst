@@ -367,10 +367,9 @@ its own bit of each vector (for example ``dec_end_hit[t]`` is the end decision f
 ``t``, and ``abort_hit[t]`` includes an abort of all jobs). Synthesis does not buffer a
 net that crosses into a kept instance, so when every instance compared the tags itself,
 one gate drove the tag of the end decision into some 40 instances, about 156 fF. The
-decoders in the flat logic can be buffered like any other gate. The copies for the
-response and the two requests take hits that ``vy_rrc`` forms against their own tag,
-because a compare of two tags puts fewer levels after a late input than a pick from
-the one-hot vectors by an encoded tag.
+decoders in the flat logic can be buffered like any other gate. The single-tag copies
+take hits that ``vy_rrc`` forms against their own tag, because a compare of two tags
+puts fewer levels after a late input than a pick from the one-hot vectors.
 
 The response copy only gives the loading and read-done bits to the abandon port and
 the response events, and both are formed before the wait release, the decode start,
@@ -378,17 +377,22 @@ the abort and the end decision are applied. Those inputs of that copy are tied o
 Synthesis shares logic inside a kept instance, so with them connected it made a
 structural path from ``dec_end_i`` to ``timeout_tag_o`` that no cycle can use.
 
-The expiring tag comes out of the timer compare, which has a long path of its own
-from ``cfg_i``, so its copies stay in the flat logic and take the job's context and
-its early events from the one-hot choice of the timers, ahead of the encoded tag.
-``vy_rrc`` works out the expiring job's timeout twice, once without a wait release or
-an end decision and once with a retry of its decode. ``vy_rrc_expire``, whose
-hierarchy is kept as well, takes the hits of the wait release and the end decision on
-the expiring tag and picks one of the two. Those two hits are compares against the
-encoded tag, for the same reason as above. An expiring job waits for or loads its read,
-so a wait release or an end decision can touch it only if its read completes, its
-decode starts and the decode retries, all in the same cycle. The ports never do that,
-but the logic covers it because it has to match the job contexts in every state.
+The expiring tag comes out of the timer compare, which has a long path of its own from
+``cfg_i``, so its copies stay in the flat logic and take the job's context from the
+one-hot choice of the timers, ahead of the encoded tag. Their event hits are compares
+against the encoded tag all the same, because a pick with the one-hot choice put the
+page events, which arrive at half the period, behind the 32-way select (21 ps of slack
+from ``ingest_ev_i`` to ``event_o`` after floorplan, against about 250 ps). ``vy_rrc``
+works out the expiring job's timeout twice, once without a wait release or an end
+decision and once with a retry of its decode. ``vy_rrc_expire``, whose hierarchy is
+kept as well, compares the tags of the wait release and the end decision with the
+expiring tag itself and picks one of the two. It is the one instance that still takes
+those tags, because with the two compares in the flat logic synthesis placed them
+behind the timer compare, and the path from ``cfg_i`` to ``event_o`` lost about 160
+ps. An expiring job waits for or loads its read, so a wait release or an end decision
+can touch it only if its read completes, its decode starts and the decode retries, all
+in the same cycle. The ports never do that, but the logic covers it because it has to
+match the job contexts in every state.
 
 Read requests and status-only completions leave ``vy_rrc_queue`` through two FIFOs of
 tags (``vy_rrc_fifo``), each as deep as there are tags. A FIFO takes any set of tags in

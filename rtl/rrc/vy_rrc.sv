@@ -368,26 +368,21 @@ module vy_rrc
     end
   end
 
-  // Early events of that job, by the same choice
+  // Events of that job, by the encoded tag. A pick with the one-hot choice would put
+  // the page events, which arrive at half the period, behind a 32-way select.
   logic expire_ingest_hit;
   logic expire_conv_release_hit;
   logic expire_dec_start_hit;
   logic expire_abort_hit;
   logic expire_rsp_err_hit;
 
-  assign expire_ingest_hit       = |(expire_first & ingest_hit);
-  assign expire_conv_release_hit = |(expire_first & conv_release_hit);
-  assign expire_dec_start_hit    = |(expire_first & dec_start_hit);
-  assign expire_abort_hit        = |(expire_first & abort_hit);
-  assign expire_rsp_err_hit      = |(expire_first & rsp_err_hit);
-
-  // The late events are matched against the encoded tag, which takes fewer levels
-  // after them than a pick from their one-hot vectors
-  logic expire_wait_release_hit;
-  logic expire_dec_end_hit;
-
-  assign expire_wait_release_hit = wait_release_i && (wait_release_tag_i == expire_tag);
-  assign expire_dec_end_hit      = dec_end_valid_i && (dec_end_i.tag == expire_tag);
+  always_comb begin
+    expire_ingest_hit       = (ingest_ev_i.tag == expire_tag);
+    expire_conv_release_hit = conv_release_i && (conv_release_tag_i == expire_tag);
+    expire_dec_start_hit    = dec_start_i && (dec_start_tag_i == expire_tag);
+    expire_abort_hit        = abort_valid_i && (abort_all_i || (abort_tag_i == expire_tag));
+    expire_rsp_err_hit      = rsp_err && (rd_rsp_i.tag == expire_tag);
+  end
 
   job_state_e plain_state;
   logic       plain_ended;
@@ -467,10 +462,13 @@ module vy_rrc
 
   (* keep_hierarchy *)
   vy_rrc_expire u_expire (
+    .expire_tag_i      (expire_tag),
     .plain_i           (plain_timeout),
     .retry_i           (retry_timeout),
-    .wait_release_hit_i(expire_wait_release_hit),
-    .dec_end_hit_i     (expire_dec_end_hit),
+    .wait_release_i    (wait_release_i),
+    .wait_release_tag_i(wait_release_tag_i),
+    .dec_end_valid_i   (dec_end_valid_i),
+    .dec_end_tag_i     (dec_end_i.tag),
     .dec_end_emit_i    (dec_end_i.emit),
     .dec_end_aborted_i (dec_end_i.aborted),
     .timeout_o         (timeout_event)
@@ -646,7 +644,6 @@ module vy_rrc
   logic rsp_done;
   logic rsp_late;
   logic abandon_rsp;
-  logic expire_abort;
   logic abandon_expire;
 
   // An abort in the expiry cycle leaves the loading read to the discard that the mark
@@ -655,8 +652,7 @@ module vy_rrc
     rsp_done       = out_done_q[rd_rsp_i.tag] || rsp_read_done;
     rsp_late       = rsp_err && out_cur_q[rd_rsp_i.tag] && rsp_done;
     abandon_rsp    = rsp_loading && rsp_err && out_cur_q[rd_rsp_i.tag] && !rsp_done;
-    expire_abort   = abort_valid_i && (abort_all_i || (abort_tag_i == expire_tag));
-    abandon_expire = plain_loading && expire_valid && !expire_abort;
+    abandon_expire = plain_loading && expire_valid && !expire_abort_hit;
     timeout_o      = abandon_rsp || abandon_expire;
     timeout_tag_o  = timeout_o ? (rsp_err ? rd_rsp_i.tag : expire_tag) : '0;
   end
