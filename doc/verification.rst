@@ -1533,6 +1533,36 @@ The proof was run with ``sby -f dv/formal/regs/vy_regs.sby`` from the repository
 and the random run with seeds 1 to 5, all passing. ``make formal`` runs every
 ``dv/formal/*/*.sby``, but no make target runs the random harness test.
 
+Equivalence of vy_rrc with an earlier revision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/rrc_equiv/run.sh REV`` proves that the current ``vy_rrc`` behaves at its
+ports exactly as the ``vy_rrc`` of revision ``REV`` (``ffc4229`` by default), at the
+full size of 32 tags. We use it when a change of ``vy_rrc`` is meant to restructure
+the logic only. The script takes the old package and ``rtl/rrc`` with ``git show`` into
+a temporary folder, renames their modules, and builds a flat miter of both copies
+(``vy_rrc_equiv.sv``). ``share_state.py`` then lets both copies read the registers of
+the current copy, matching the registers of the two by name and bit, and adds an
+assertion that the old copy's next state equals the current one from the second
+cycle on. SymbiYosys proves the miter with ``smtbmc bitwuzla`` at depth 2.
+
+Because the first cycle starts from any register state, the proof shows that for
+every state of the registers and every input, both copies give the same outputs and
+the same next state. From any pair of matching states, which includes every reset
+state, the ports of the two therefore agree in every later cycle. A register that
+exists in only one revision is left to its own copy and named in the output, and the
+proof then fails unless that register never reaches a port, so the check suits
+changes that keep the registers.
+
+Against ``ffc4229`` the proof passes in about 30 s. It fails, as it must, on copies
+of the current RTL with one deliberate change each: the read-done update of
+``out_done_d`` (caught by the next-state assertion at step 1), the emit term of the
+retry choice in ``vy_rrc_expire`` (caught at the ports) and the abort step of
+``vy_rrc_job``. The script prints ``PASS`` or ``FAIL`` and exits non-zero on a
+difference, on a missing tool, or when the proof does not finish, and it keeps its
+folder after a failure for the trace. CI does not run it, and ``make formal`` does
+not find it because the folder holds no ``.sby`` file.
+
 Gate-level checks
 -----------------
 

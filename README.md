@@ -70,6 +70,8 @@ test plan's cover points, and fails on a unit, a block or the whole RTL under 90
 its lines or branches after the listed exclusions, or on a cover point not hit. With `COVERAGE=1`, `make test` runs both testbenches on
 coverage builds and `make coverage` reports on that run, and without it `make
 coverage` runs the testbenches itself. `make formal` runs every SymbiYosys proof in `dv/formal`.
+`dv/formal/rrc_equiv/run.sh REV` proves `vy_rrc` equal at its ports to its RTL at revision
+`REV` and is run by hand only (see `doc/verification.rst`).
 `make mutants` applies each deliberate test mutant of `dv/mutants` to a copy of the
 tree, builds it and runs the test named for it, and fails on any mutant that survives
 without a waiver or cannot be run. Each block has a table of 30 (`mutants.csv` for
@@ -382,11 +384,13 @@ the fitted valley that replaced it (see the known issues).
   taken off the timeout and abandon outputs, as the Interface document wants
   (`race_abort_expiry`), which puts the abort tag on the abandon port. After synthesis
   and floorplan at WC (`make -f $FLOW_HOME/Makefile ... DESIGN_NAME=vy_rrc floorplan`
-  with the unit's constraints), the worst path of the unit has +21.9 ps, from
-  `dec_end_i` to `timeout_tag_o`, and the worst path to a flop +60.5 ps, from
-  `wait_release_tag_i` to the request queue's flops, where the RTL of the second
-  layout has -268.9 ps from `wait_release_tag_i` to `event_o[6]`. Before the abort
-  change the restructured RTL had +111.7 ps. The second layout missed by 96 ps more
+  with the unit's constraints), the worst path of the unit has +84.0 ps, from
+  `wait_release_tag_i` to the request register, where the RTL of the second layout
+  has -268.9 ps from `wait_release_tag_i` to `event_o[6]`. The worst path to an
+  output has +155.4 ps, from `abort_tag_i` to `abort_now_o`, and neither `dec_end_i`
+  nor `wait_release_i` has a path to `timeout_o` or `timeout_tag_o`. Before each
+  event tag was decoded once in `vy_rrc`, the worst path had +21.9 ps, from
+  `dec_end_i` to `timeout_tag_o`, and before the abort change +111.7 ps. The second layout missed by 96 ps more
   than the floorplan figure of its RTL, so these margins are small, and the one layout
   of the current RTL was stopped in detailed routing, so it gives no figure. The restructured unit has 34,606 cells (4,565 um2) after
   synthesis, 18 % more than the 29,289 (3,878 um2) before.
