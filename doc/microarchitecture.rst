@@ -361,15 +361,17 @@ instances and the copies for the response and the two requests therefore keep th
 hierarchy (``keep_hierarchy`` on the instance), so that a late input passes only the
 few levels of its own instance.
 
-``vy_rrc_job`` never sees a tag. ``vy_rrc`` decodes the tag of every event once, in
+``vy_rrc_job`` compares no tags. ``vy_rrc`` decodes the tag of every event once, in
 its flat logic, into a one-hot vector over the tags, and each per-tag instance takes
 its own bit of each vector (for example ``dec_end_hit[t]`` is the end decision for tag
-``t``, and ``abort_hit[t]`` includes an abort of all jobs). Synthesis does not buffer a
-net that crosses into a kept instance, so when every instance compared the tags itself,
-one gate drove the tag of the end decision into some 40 instances, about 156 fF. The
-decoders in the flat logic can be buffered like any other gate. The single-tag copies
-take hits that ``vy_rrc`` forms against their own tag, because a compare of two tags
-puts fewer levels after a late input than a pick from the one-hot vectors.
+``t``, and ``abort_hit[t]`` includes an abort of all jobs). Synthesis does not buffer
+a net that crosses into a kept instance, so when every instance compared the tags
+itself, one gate drove the tag of the end decision into some 40 instances, about 156
+fF. The decoders in the flat logic can be buffered like any other gate, and in the
+unit synthesized alone a tag bit of the end decision has 3 to 8 loads with at most 5
+fF of pins. The single-tag copies take hits that ``vy_rrc`` forms against their own
+tag, because a compare of two tags puts fewer levels after a late input than a pick
+from the one-hot vectors.
 
 The response copy only gives the loading and read-done bits to the abandon port and
 the response events, and both are formed before the wait release, the decode start,
