@@ -361,16 +361,17 @@ instances and the copies for the response and the two requests therefore keep th
 hierarchy (``keep_hierarchy`` on the instance), so that a late input passes only the
 few levels of its own instance.
 
-``vy_rrc_job`` never sees a tag. ``vy_rrc`` decodes the tag of every event once, in
+``vy_rrc_job`` compares no tags. ``vy_rrc`` decodes the tag of every event once, in
 its flat logic, into a one-hot vector over the tags, and each per-tag instance takes
 its own bit of each vector (for example ``dec_end_hit[t]`` is the end decision for tag
-``t``, and ``abort_hit[t]`` includes an abort of all jobs). Synthesis does not buffer a
-net that crosses into a kept instance, so when every instance compared the tags itself,
-one gate drove the tag of the end decision into some 40 instances, about 156 fF. The
-decoders in the flat logic can be buffered like any other gate. The copies for the
-response and the two requests take hits that ``vy_rrc`` forms against their own tag,
-because a compare of two tags puts fewer levels after a late input than a pick from
-the one-hot vectors by an encoded tag.
+``t``, and ``abort_hit[t]`` includes an abort of all jobs). Synthesis does not buffer
+a net that crosses into a kept instance, so when every instance compared the tags
+itself, one gate drove the tag of the end decision into some 40 instances, about 156
+fF. The decoders in the flat logic can be buffered like any other gate, and in the
+unit synthesized alone a tag bit of the end decision has 3 to 8 loads with at most 5
+fF of pins. The single-tag copies take hits that ``vy_rrc`` forms against their own
+tag, because a compare of two tags puts fewer levels after a late input than a pick
+from the one-hot vectors.
 
 The response copy only gives the loading, read-done and mark bits to the abandon
 port and the response events. The first two are formed before the wait release, the
@@ -380,17 +381,22 @@ abandon port off a loading read whose abort mark is set, which the discard ends.
 Synthesis shares logic inside a kept instance, so with them connected it made a
 structural path from ``dec_end_i`` to ``timeout_tag_o`` that no cycle can use.
 
-The expiring tag comes out of the timer compare, which has a long path of its own
-from ``cfg_i``, so its copies stay in the flat logic and take the job's context and
-its early events from the one-hot choice of the timers, ahead of the encoded tag.
-``vy_rrc`` works out the expiring job's timeout twice, once without a wait release or
-an end decision and once with a retry of its decode. ``vy_rrc_expire``, whose
-hierarchy is kept as well, takes the hits of the wait release and the end decision on
-the expiring tag and picks one of the two. Those two hits are compares against the
-encoded tag, for the same reason as above. An expiring job waits for or loads its read,
-so a wait release or an end decision can touch it only if its read completes, its
-decode starts and the decode retries, all in the same cycle. The ports never do that,
-but the logic covers it because it has to match the job contexts in every state.
+The expiring tag comes out of the timer compare, which has a long path of its own from
+``cfg_i``, so its copies stay in the flat logic and take the job's context from the
+one-hot choice of the timers, ahead of the encoded tag. Their event hits are compares
+against the encoded tag all the same, because a pick with the one-hot choice put the
+page events, which arrive at half the period, behind the 32-way select (21 ps of slack
+from ``ingest_ev_i`` to ``event_o`` after floorplan, against about 250 ps). ``vy_rrc``
+works out the expiring job's timeout twice, once without a wait release or an end
+decision and once with a retry of its decode. ``vy_rrc_expire``, whose hierarchy is
+kept as well, compares the tags of the wait release and the end decision with the
+expiring tag itself and picks one of the two. It is the one instance that still takes
+those tags, because with the two compares in the flat logic synthesis placed them
+behind the timer compare, and the path from ``cfg_i`` to ``event_o`` lost about 160
+ps. An expiring job waits for or loads its read, so a wait release or an end decision
+can touch it only if its read completes, its decode starts and the decode retries, all
+in the same cycle. The ports never do that, but the logic covers it because it has to
+match the job contexts in every state.
 
 Read requests and status-only completions leave ``vy_rrc_queue`` through two FIFOs of
 tags (``vy_rrc_fifo``), each as deep as there are tags. A FIFO takes any set of tags in
