@@ -123,14 +123,22 @@ bits     field           meaning
 4:0      tag             job tag
 10:8     outcome         0 SUCCESS, 1 FAIL, 2 ABORTED, 3 TIMEOUT, 4 READ_ERROR,
                          5 INPUT_ERROR, 6 BAD_PROFILE
-13:12    step            step of the job's last read, requested or received
-                         (0 for BAD_PROFILE)
+13:12    step            the job's step when it ends, see below
 21:16    iterations      iterations of the final decode, 0 without payload
 43:32    corrected       symbols of the final decision that differ from the channel
                          hard decision, 0 without payload
 49:48    profile         the job's profile
 others   --              zero
 =======  ==============  ========================================================
+
+A job is at step 0 from its creation, and its step goes up by one in the cycle after
+the end decision of each decode that fails below its last allowed step. The status
+beat reports the step of the cycle in which the job ends. A job that ends while it
+waits for a read therefore reports the step of that read, even when the request was
+cancelled or never queued (see Request order and Request timing). For example, when a
+step-0 decode fails below the job's last allowed step, an abort mark set at its end
+decision ends the job ABORTED at step 0, and one set in the cycle after ends it
+ABORTED at step 1.
 
 Packets are never interleaved. The tag of a job is free again once its status beat
 has been accepted.
@@ -371,16 +379,17 @@ a cycle later. A read is loading from the cycle in which the block takes the fir
 beat of its first page, unless that beat shows an input error, so a job whose first
 page starts with a strobe out of order still waits for its read in that cycle. A job
 marked while its read loads ends ABORTED at the discard even when an error response
-or a timer expiry of the job falls in the mark cycle or in a later cycle up to the
-discard. An input error of the read in the mark cycle drops the read in that cycle,
-which is then its discard, so the job ends ABORTED there. Such an error response
-closes the request and is counted in neither ``CNT_RSP_LATE`` nor ``CNT_RSP_DROP``,
-such an expiry is not counted in ``CNT_TIMEOUT``, and the rest of the page is drained
-without a count. For example, with the mark set in cycle 500 while a step-1 read
-loads, an error response in 500 or 501 ends the job ABORTED in 501, one in 499 ends it
-READ_ERROR in 499, and a short page whose TLAST is taken in 500 ends it ABORTED in 500.
-A page that waits for the core is never discarded in the cycle of an
-end decision, so a discard that falls on one moves to the next cycle. Only one page
+of the job falls in the mark cycle or in a later cycle up to the discard, or its timer
+expires in the mark cycle, the last cycle in which it can (Event cycles). An input
+error of the read in the mark cycle drops the read in that cycle, which is then its
+discard, so the job ends ABORTED there. Such an error response closes the request and
+is counted in neither ``CNT_RSP_LATE`` nor ``CNT_RSP_DROP``, such an expiry is not
+counted in ``CNT_TIMEOUT``, and the rest of the page is drained without a count. For
+example, with the mark set in cycle 500 while a step-1 read loads, an error response
+in 500 or 501 ends the job ABORTED in 501, one in 499 ends it READ_ERROR in 499, and a
+short page whose TLAST is taken in 500 ends it ABORTED in 500. A page that waits for
+the core is never discarded in the cycle of an end decision, so a discard that falls
+on one moves to the next cycle. Only one page
 can wait for the core, because a running decode holds the other channel page until the
 cycle after its end decision. A job whose decode starts in the cycle of the mark or
 earlier is in decode, and it stops at the next iteration end. The decode's end
@@ -388,14 +397,17 @@ decision wins over an abort in the same cycle or later only if it finishes the j
 (success, or failure at the last allowed step). A failed decode that would request
 another read keeps the abort mark and ends ABORTED instead of queuing the request.
 
-Timers. ``READ_TIMEOUT`` limits each read of step 1 or 2 from the queuing of its
-request until its last page is taken. This timer is frozen in every cycle in which the
-input stalls (see Strobe pages) and in every cycle in which the input loads a page of
-another job. ``WAIT_LIMIT`` limits the same interval, and for step 0 the interval
-from job creation to the last page, and it is never frozen. Either expiry ends the
-job TIMEOUT. A response arriving in the cycle of the expiry wins, and so does a read
-that completes in that cycle or an abort mark (see Simultaneous requests). A value
-of 0 disables a timer.
+Timers. ``READ_TIMEOUT`` limits each read of step 1 or 2 from the end decision of the
+failed decode that requests it until its last page is taken. A request queued later
+than that end decision (Q in Request timing), because it waits for the response to its
+tag's previous request or for a cancelled request to leave the queue, does not move
+the start. This timer is frozen in every cycle in which the input stalls (see Strobe
+pages) and in every cycle in which the input loads a page of another job.
+``WAIT_LIMIT`` limits the same interval, and for step 0 the interval from job creation
+to the last page, and it is never frozen. Either expiry ends the job TIMEOUT. A
+response arriving in the cycle of the expiry wins, and so does a read that completes
+in that cycle or an abort mark (see Simultaneous requests). A value of 0 disables a
+timer.
 
 A page is loaded when the block writes it into the strobe-count memory as a page of a
 read. It freezes the read timers of the other jobs from the cycle after the block
@@ -675,9 +687,10 @@ register write executed                  the cycle after its acceptance, as abov
 abort mark set                           the cycle after the ``ABORT`` write is executed
 written register value in use            the cycle after the write is executed, in
                                          which BVALID is raised
-read timer start                         the cycle after the end decision that queues
-                                         the request, and for the ``WAIT_LIMIT`` of a
-                                         step-0 read the cycle after job creation
+read timer start                         the cycle after the end decision of the
+                                         failed decode, whatever the request's Q, and
+                                         for the ``WAIT_LIMIT`` of a step-0 read the
+                                         cycle after job creation
 read timer expiry                        the first cycle in which the timer has counted
                                          ``READ_TIMEOUT`` unfrozen cycles, which is
                                          ``Y + READ_TIMEOUT + 1`` when nothing freezes it
@@ -685,11 +698,13 @@ read timer expiry                        the first cycle in which the timer has 
                                          several jobs reach their limit together, they
                                          expire one per cycle, lowest tag first, and
                                          none in a cycle in which an error response
-                                         closes a request. A job still takes its turn
-                                         when it ends otherwise (an abort, an input
-                                         error) or its read completes in that cycle,
-                                         and in the cycle in which its abort mark is
-                                         set, but takes none after that cycle
+                                         closes a request. A job keeps its place in
+                                         that order up to and including the cycle in
+                                         which it ends otherwise or its read
+                                         completes, and a turn of its own in that
+                                         cycle passes without an expiry. A job marked
+                                         while its read loads keeps its place only up
+                                         to the mark cycle, not up to the discard
 =======================================  =============================================
 
 For example, an ``ABORT`` whose later handshake falls at Y - 2 sets the mark at Y,
@@ -724,9 +739,9 @@ same cycle                                               first iteration end
 abort mark and the creation of a job on its tag in the   creation first, the job ends
 same cycle                                               ABORTED in the next cycle
 abort mark and a timer expiry, an error response or an   ABORTED, at the discard for
-input error of the job in the same cycle, or while the   a loading read, in the
-job waits for its discard                                cycle of an input error
-                                                         (Abort)
+input error of the job in the same cycle, or an error    a loading read, in the
+response or an input error while the job waits for its   cycle of an input error
+discard                                                  (Abort)
 input error of a read and an error response or a timer   INPUT_ERROR
 expiry of its job in the same cycle
 step-0 page taken in the cycle of the status handshake   the tag is still live

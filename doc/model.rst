@@ -274,8 +274,9 @@ decision is an exact cycle, and so are the events that race with them:
 
 - an abort mark, two cycles after the later handshake of the ``ABORT`` write, and the
   discard of the aborted read or page that follows it;
-- a timer expiry, counted from the cycle after the end decision that queues the
-  request, or for a step-0 ``WAIT_LIMIT`` from the cycle after job creation;
+- a timer expiry, counted from the cycle after the failed end decision even when the
+  request is queued later, or for a step-0 ``WAIT_LIMIT`` from the cycle after job
+  creation;
 - an error response, and the completion of a read in the cycle in which the block
   takes its last beat;
 - the drop of every page whose first beat is taken after its job has ended.

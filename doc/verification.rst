@@ -731,12 +731,18 @@ M before the cycle of the decode start         ABORTED at the decode's step, no 
 M at or after the decode start, up to its      the decode stops at the first Y_i at or
 end decision                                   after M and ends ABORTED, unless that Y_i
                                                finishes the job
-M while the job waits for its read             ABORTED, at the discard of the loading
-                                               read if a page of it has been taken
-``WAIT_LIMIT``                                 expiry at Y + ``WAIT_LIMIT`` + 1, at step 0
-                                               at creation + ``WAIT_LIMIT`` + 1. Timers
-                                               that meet expire one per cycle, lowest tag
-                                               first, and none with an error response
+M while the job waits for its read             ABORTED at the step of that read, also
+                                               when its request was never sent, and at
+                                               the discard of the loading read if a page
+                                               of it has been taken
+``WAIT_LIMIT``                                 expiry at Y + ``WAIT_LIMIT`` + 1 for the
+                                               failed end decision Y, whatever the
+                                               request's Q, and at step 0 at creation +
+                                               ``WAIT_LIMIT`` + 1. Timers that meet
+                                               expire one per cycle, lowest tag first,
+                                               and none with an error response. A job
+                                               marked while its read loads takes no turn
+                                               after M
 ``READ_TIMEOUT``                               expiry once it has counted its limit in
                                                cycles from Y + 1 without an input stall
                                                or a page load of another job

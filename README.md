@@ -437,12 +437,9 @@ the fitted valley that replaced it (see the known issues).
   a loading job's mark, a turn the marked job would otherwise have taken. The port
   shows that turn only to a `CNT_TIMEOUT` read aimed at the cycle, because the status
   beat of the waiting job follows the marked job's beat in the same cycle either way.
-  The Interface document also lets a job take its turn when it ends by an abort in
-  that cycle, which for a loading job discarded in the cycle after its mark goes
-  against the rule of no turn after the mark. The model follows the second, and so
-  does the RTL. No case gives a marked job's turn to another job while a complete
-  read holds back the discard, because that needs an abort of every job, which ends
-  the waiting job too.
+  No case gives a marked job's turn to another job while a complete read holds back
+  the discard, because that needs an abort of every job, which ends the waiting job
+  too.
 - No case puts an input error between an abort mark and the discard. Only the first
   beat of another read's page can show one there, because the input stalls in the
   discard cycle, and the job-flow model then ends the job ABORTED at the discard and
@@ -459,20 +456,10 @@ the fitted valley that replaced it (see the known issues).
   meet only by chance. A job ends in Q, set by the closing response, by an abort mark
   (`race_queue_end`) or by a `WAIT_LIMIT` or `READ_TIMEOUT` expiry
   (`race_queue_timer`), and in Q set by a cancelled request that leaves the head by an
-  abort mark (`race_queue_cancel`). The Interface document starts both read timers in
-  the cycle after the failed end decision in its table of event cycles, but says
-  "from the queuing of its request" in its Timers paragraph, which for a request that
-  waits for a closing response could be read as Q. The model, the cases and the RTL
-  follow the table. An error response (`race_rsp_handshake`) and a good one
-  (`race_rsp_good`) come in the handshake cycle, and the first beat of a step-1 page
-  is taken from two cycles before the handshake to one cycle after it
+  abort mark (`race_queue_cancel`). An error response (`race_rsp_handshake`) and a
+  good one (`race_rsp_good`) come in the handshake cycle, and the first beat of a
+  step-1 page is taken from two cycles before the handshake to one cycle after it
   (`race_page_early`, `race_page_request`).
-- The Interface document gives the step of a status beat as that of the job's last
-  read, requested or received, and counts a read as requested from the cycle after
-  its request's handshake. A job that waits for its next read ends with that step in
-  the model and in the RTL even when its request was never sent, because it was
-  cancelled, dropped at the head or never queued (step 1 in `race_abort_request`,
-  `race_queue_end`, `race_queue_timer` and `race_queue_cancel`).
 - The Interface document says that a profile is committing up to and including the
   cycle in which its commit ends. The job-flow model (`profile_slots`) knows that cycle
   only as the window between two `PROF_STATUS` reads (see below), so it accepts either
