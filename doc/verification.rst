@@ -1492,7 +1492,10 @@ holds it. Its cover run reaches two requests queued in one cycle, three requests
 in the request FIFO, a full status-only FIFO, every job ending in one cycle, a tag reused while its old request is still
 outstanding, and a cancelled request dropped at the head while its tag already
 waits with a new one. Both tasks of ``dv/formal/rrc/vy_rrc.sby`` pass: the proof
-closes by induction in about a minute, and every cover is reached by step 19.
+closes by induction in about a minute, and every cover is reached by step 19. The
+cover task writes its traces with ``vcd_sim on``, which has Yosys replay each witness
+into the VCD file. Dumping the traces from the solver took 302 of the 350 s of the
+task in a CI run, because Bitwuzla is asked for every signal at every step.
 
 =========  ===========================  ============================================  ===================
 unit       proof                        properties                                    result

@@ -8,6 +8,9 @@ prove: mode prove
 prove: depth 12
 cover: mode cover
 cover: depth 30
+# The solver takes five minutes to dump every signal of the cover traces, so Yosys
+# replays them from the witness files instead
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
