@@ -56,11 +56,13 @@ rounds in all, and ``select`` of that vector gives the result, ties included.
 Symbols that no sum reaches stay absent. They can never be selected, because two
 lists of distinct symbols always give at least six distinct sums.
 
-Every generator spends about 6 s of CPU time at start-up while galois compiles its
-kernels, and most cases need 6 to 20 s in all. The searched cases cost the most,
-because every candidate is decoded. ``latency`` takes about 30 s of CPU time, and
-``worn_latency``, which decodes about 2,900 candidates (some 6,200 codeword
-iterations), about 2 minutes.
+A generator started on its own spends 4 to 6 s of CPU time at start-up while galois
+compiles its kernels, which is more than the model work of most cases. The test
+runners therefore fork every generator from one process that has done this once
+(``dv/model_pool.py``), and 75 of the 115 top-level cases then take under a second
+of CPU time. The searched cases cost the most, because every candidate is decoded.
+``latency`` takes about 20 s of CPU time, and ``worn_latency``, which decodes about
+2,900 candidates (some 6,200 codeword iterations), about 90 s.
 
 The unit testbenches use the scalar functions, which take and return plain lists:
 

@@ -44,7 +44,14 @@ counted as a failure.
 The top-level runner ``dv/tb/run_top.py`` builds ``tb_top`` once with Verilator and
 runs every case on that binary. The build runs beside the case generators, so the
 model writes the vectors while the C++ compiles, and the generators run at a lower
-priority so that they do not delay the build. Generators and simulations share a pool
+priority so that they do not delay the build. The generators and the job-flow checker
+are not started as new Python processes. They are forked from one process
+(``dv/model_pool.py``) that has imported the model and had galois compile its GF(16)
+kernels once, because that start-up takes about 6 s of CPU time, more than the model
+work of most cases. Each child runs its script as ``python3`` would, with its own log,
+time-out and exit code, and a server that cannot start or dies fails every case that
+waits on it. ``make mutants`` makes its top-level vectors and runs the checker the
+same way. Generators and simulations share a pool
 of ``--jobs`` slots (see below for its size). The
 longest cases go first, by the generator and simulation times of the previous run
 kept in the build folder. Without them, a generator is ranked by the codewords of its

@@ -29,6 +29,7 @@ TRACK_RUNNER = Path("dv/track_tb/run_track.py")
 MAX_WAIVERS = 2
 
 sys.path.insert(0, str(ROOT / "dv"))
+from model_pool import ModelPool  # noqa: E402
 from run_tests import make_flags  # noqa: E402
 
 # A row's line may have moved since the draw: the old text is looked for this far
@@ -378,7 +379,7 @@ def top_runner(source):
     return module
 
 
-def top_vectors(source, build_dir, name, timeout):
+def top_vectors(source, build_dir, name, timeout, models):
     case_file = source / "dv" / "tests" / "cases" / f"{name}.json"
     if not case_file.is_file():
         return None, f"no case file {case_file}"
@@ -391,8 +392,8 @@ def top_vectors(source, build_dir, name, timeout):
             return None, f"unknown checker {case['checker']}"
         case["checker_path"] = str(runner.CHECKERS[case["checker"]])
     out = build_dir / "vectors" / name
-    command = [sys.executable, str(generator), "--case", str(case_file), "--out", str(out)]
-    code, output = run(command, source, timeout, build_dir / "vectors" / f"{name}.gen.log")
+    code, output, _, _ = models.run(generator, ["--case", case_file, "--out", out],
+                                    build_dir / "vectors" / f"{name}.gen.log", timeout)
     if code != 0:
         return None, f"vector generation failed: {log_tail(output, 1)}"
     return (out, case), ""
@@ -450,7 +451,7 @@ def run_until_check(command, cwd, timeout, log, stop=CHECK_FAILED):
     return (None if expired.is_set() else code), output
 
 
-def run_test(binary, bench, name, vectors, seed, log, timeout, stop_early=False, probe=None):
+def run_test(binary, bench, name, vectors, seed, log, timeout, models, stop_early=False, probe=None):
     """Returns (outcome, detail): pass, fail (a check failed), crash or timeout. For a
     probe, given as the pattern of its check, fail means that check failed, and a run
     that failed only on other checks is missed."""
@@ -484,8 +485,8 @@ def run_test(binary, bench, name, vectors, seed, log, timeout, stop_early=False,
                         if line.startswith(("PASS ", "FAIL "))), "")
         passed = code == 0 and summary.startswith("PASS ")
         if passed and "checker_path" in case:
-            command = [sys.executable, case["checker_path"], "--vectors", str(directory), "--trace", str(trace)]
-            code, checked = run(command, binary.parent, timeout, log.with_suffix(".check.log"))
+            code, checked, _, _ = models.run(case["checker_path"], ["--vectors", directory, "--trace", trace],
+                                             log.with_suffix(".check.log"), timeout)
             if code is None:
                 return "timeout", f"checker ran out of {timeout} s"
             output += checked
@@ -638,11 +639,14 @@ def main():
     base = build_dir / "base"
     make_tree(source, base)
     pool = ThreadPoolExecutor(max(4, args.jobs + len(tests)))
+    # Top-level vectors and checkers run on one warm model of the source tree
+    models = (ModelPool(build_dir / "logs" / "model_pool.log", source / "dv" / "model")
+              if "top" in tests else None)
     # The top-level mutants wait for the unchanged tb_top, so it takes every core
     base_builds = {bench: pool.submit(builder.build, base, bench, cores if bench == "top" else 0)
                    for bench in sorted(tests, key=lambda bench: bench != "top")
                    if bench not in ("track", "formal")}
-    vector_jobs = {("top", name): pool.submit(top_vectors, source, build_dir, name, args.gen_timeout)
+    vector_jobs = {("top", name): pool.submit(top_vectors, source, build_dir, name, args.gen_timeout, models)
                    for name in sorted(tests.get("top", ()))}
     unit_jobs = {bench: pool.submit(unit_vectors, source, build_dir, bench, names, args.gen_timeout)
                  for bench, names in tests.items() if bench not in ("top", "track", "formal")}
@@ -683,7 +687,7 @@ def main():
             return None, problem or detail
         test_start = time.monotonic()
         outcome, detail = run_test(binary, bench, name, item, args.seed,
-                                   build_dir / "logs" / f"base_{bench}_{name}.log", 3600)
+                                   build_dir / "logs" / f"base_{bench}_{name}.log", 3600, models)
         took = time.monotonic() - test_start
         print(f"base {bench}:{name}: {outcome} ({took:.0f} s) {detail}", flush=True)
         return (took if outcome == "pass" else None), detail
@@ -741,7 +745,7 @@ def main():
         test_start = time.monotonic()
         probe = re.compile(row["check"]) if row.get("check") else None
         outcome, detail = run_test(binary, bench, name, vectors_of(bench, name)[0], args.seed,
-                                   build_dir / "logs" / f"{row['id']}_{name}.log", limit,
+                                   build_dir / "logs" / f"{row['id']}_{name}.log", limit, models,
                                    stop_early=True, probe=probe)
         shutil.copy(tree / f"build_{bench}.log", build_dir / "logs" / f"{row['id']}_build.log")
         if not args.keep:
@@ -763,6 +767,8 @@ def main():
         print(f"{row['id']} {status}  {row['test']}  (build {build_seconds:.0f} s, test "
               f"{test_seconds:.0f} s)  {detail}", flush=True)
     pool.shutdown()
+    if models:
+        models.close()
     sampler.done.set()
 
     print_table(rows, results)

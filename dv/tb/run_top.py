@@ -22,6 +22,7 @@ CHECKERS = {"check_flow": ROOT / "dv" / "model" / "check_flow.py"}
 
 sys.path.insert(0, str(ROOT / "dv"))
 from build_stamp import Stamp, built_text  # noqa: E402
+from model_pool import ModelPool  # noqa: E402
 from run_tests import default_jobs, make_flags  # noqa: E402
 
 BASE_FLAGS = [
@@ -58,17 +59,12 @@ LANE_SELECT = re.compile(r"^( *)// Select between combinatorial and sequential r
 LANE_CLOCKED = re.compile(r"^( *)// Evaluate clock edges\n\1always @\(.*?\) begin\n", re.M)
 
 
-def lower_priority():
-    os.nice(5)
-
-
-def run(command, timeout, log, env=None, background=False):
+def run(command, timeout, log, env=None):
     start = time.monotonic()
     log.parent.mkdir(parents=True, exist_ok=True)
     try:
         result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace", timeout=timeout, env=env,
-                                preexec_fn=lower_priority if background else None)
+                                text=True, errors="replace", timeout=timeout, env=env)
     except subprocess.TimeoutExpired as error:
         output = error.stdout or ""
         if isinstance(output, bytes):
@@ -245,9 +241,10 @@ class Slots:
 
 
 class Case:
-    def __init__(self, name, args, build_dir, history):
+    def __init__(self, name, args, build_dir, history, pool):
         self.name = name
         self.args = args
+        self.pool = pool
         self.vectors = build_dir / "vectors" / name
         self.logs = build_dir / "logs"
         self.coverage_file = build_dir / "coverage" / f"{name}.dat"
@@ -258,6 +255,7 @@ class Case:
         self.known = any(entry.split("=", 1)[0] == name for entry in args.known_fail)
         self.gen_seconds = 0.0
         self.sim_seconds = 0.0
+        self.model_cpu = 0.0
 
     def generate(self):
         """Returns the case settings, or None after setting the failure text."""
@@ -271,10 +269,11 @@ class Case:
             self.text = f"bad case file: {error}"
             return None
         generator = GENERATORS.get(case.get("generator"), GENERATOR)
-        command = [sys.executable, str(generator), "--case", str(case_file), "--out", str(self.vectors)]
         # Generators give way to the build, which holds up every simulation
-        code, output, self.gen_seconds = run(command, self.args.gen_timeout,
-                                             self.logs / f"{self.name}.gen.log", background=True)
+        code, output, self.gen_seconds, cpu = self.pool.run(
+            generator, ["--case", case_file, "--out", self.vectors], self.logs / f"{self.name}.gen.log",
+            self.args.gen_timeout, nice=5)
+        self.model_cpu += cpu
         if code != 0:
             reason = "timed out" if code is None else f"exit {code}"
             first = last_line(output, ("Error", "error", "Traceback")) or output[-200:]
@@ -331,8 +330,9 @@ class Case:
         self.text = summary
 
     def check(self, case):
-        command = [sys.executable, str(CHECKERS[case["checker"]]), "--vectors", str(self.vectors)]
-        code, output, _ = run(command, self.args.gen_timeout, self.logs / f"{self.name}.check.log")
+        code, output, _, cpu = self.pool.run(CHECKERS[case["checker"]], ["--vectors", self.vectors],
+                                             self.logs / f"{self.name}.check.log", self.args.gen_timeout)
+        self.model_cpu += cpu
         self.output += output
         return code, output
 
@@ -468,7 +468,8 @@ def main():
                 failed.append(case.name)
                 print(f"FAIL {case.name}: {case.text}  {case.times()}", flush=True)
 
-    cases = [Case(name, args, build_dir, history) for name in names]
+    pool = ModelPool(build_dir / "logs" / "model_pool.log")
+    cases = [Case(name, args, build_dir, history, pool) for name in names]
     slots = Slots(args.jobs)
     threads = [threading.Thread(target=run_case, args=(case, slots, built, report)) for case in cases]
     for thread in threads:
@@ -477,6 +478,7 @@ def main():
     print(f"build: {built.info}", flush=True)
     for thread in threads:
         thread.join()
+    pool.close()
 
     for case in cases:
         if case.ok:
@@ -485,7 +487,8 @@ def main():
 
     if known:
         print(f"{len(known)} known failures: {' '.join(known)}")
-    print(f"top-level cases took {time.monotonic() - start:.0f} s with {args.jobs} jobs")
+    print(f"top-level cases took {time.monotonic() - start:.0f} s with {args.jobs} jobs, "
+          f"{sum(case.model_cpu for case in cases):.0f} s of CPU in the model")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
