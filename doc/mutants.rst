@@ -72,7 +72,10 @@ unit, ``alarm_overflow`` for the alarm queue and ``register_map`` for the regist
 A tracker row is judged by ``dv/track_tb/run_track.py`` on the mutated file list,
 which builds the tracker testbench and checks the case's trace with the tracker
 model of the unchanged tree. A failed assertion, a mismatch of the trace or the
-testbench's cycle watchdog kills the mutant.
+testbench's cycle watchdog kills the mutant. The runner compiles these builds at
+``-O0`` (``--quick-build``), because each runs one short case. Rows t01 to t06 with
+their unchanged builds took 97 s of CPU time that way against 154 s at Verilator's
+default ``-Os``, on two cores of the shared machine, with the same results.
 
 A first run of the table with the default cases left four mutants alive: ``t13`` and
 ``t28`` (a page type out of range at a lookup), which ``full_load_lookups`` never

@@ -276,7 +276,7 @@ class Builder:
         (status, detail, build seconds, test seconds) with status pass, fail, no build
         or error."""
         command = [sys.executable, str(source / TRACK_RUNNER), "--rtl", str(tree / "rtl" / "vy_track.f"),
-                   "--build", str(tree / "track_build" / name), "--jobs", "1", "--build-timeout",
+                   "--build", str(tree / "track_build" / name), "--jobs", "1", "--quick-build", "--build-timeout",
                    str(self.timeout), "--timeout", str(timeout), name]
         with self.slots:
             start = time.monotonic()

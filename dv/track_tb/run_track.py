@@ -34,8 +34,8 @@ BLOCKS = 2048
 NETLIST_PART = "vy_track"
 MACRO_MODELS = ["syn/models/fakeregfile_128x64.v"]
 GATE_FLAGS = ["-DVY_GATE", "-fno-dfg", "rtl/track/vy_track_pkg.sv"]
-# -Os compiles ten times slower than -O0
-GATE_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+# -Os compiles ten times slower than -O0 on a netlist, and takes half as long again on the RTL
+NO_OPT_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
 
 def run(command, timeout, log, env=None):
@@ -81,14 +81,15 @@ def build(build_dir, args, blocks):
         if files is None:
             return None, f"gate build: {error}"
         name = "tb_track_gate"
-        flags = BASE_FLAGS + GATE_FLAGS + files + TB_FILES + GATE_MAKEFLAGS
+        flags = BASE_FLAGS + GATE_FLAGS + files + TB_FILES + NO_OPT_MAKEFLAGS
     else:
         name = "tb_track_cov" if args.coverage else "tb_track"
         if blocks != BLOCKS:
             name += f"_b{blocks}"
         rtl = ["-F", str(Path(args.rtl).resolve())]
         flags = (BASE_FLAGS + rtl + TB_FILES + (COVERAGE_FLAGS if args.coverage else [])
-                 + ([f"-GBlocks={blocks}"] if blocks != BLOCKS else []))
+                 + ([f"-GBlocks={blocks}"] if blocks != BLOCKS else [])
+                 + (NO_OPT_MAKEFLAGS if args.quick_build else []))
     obj = build_dir / name
     binary = obj / "tb_track"
     stamp = Stamp(ROOT, obj, binary, [flags])
@@ -242,6 +243,8 @@ def main():
                         help="run on the synthesized netlist DIR/vy_track/netlist.v instead of the RTL")
     parser.add_argument("--cell-models", action="append", default=[], metavar="FILE",
                         help="cell models of a --netlist build")
+    parser.add_argument("--quick-build", action="store_true",
+                        help="compile the C++ without optimization, for a few short cases")
     parser.add_argument("--max-errors", type=int, default=3)
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for each step of a case")
