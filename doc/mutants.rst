@@ -155,20 +155,24 @@ is built for every testbench the table names and must pass every named test,
 because a mutant can only be judged against a test that passes.
 
 Every mutant is then copied into its own folder, applied, built and run on its test.
-Mutant builds use Verilator ``-O1``, concatenate the generated C++ into eight groups
-and compile it at ``-O0``, because each binary runs one short case. A test is stopped
+Mutant builds use Verilator ``-O1`` and compile the generated C++ at ``-O0``,
+because each binary runs one short case. A test is stopped
 at its first failed check, since that check decides the row and a broken design often
 leaves the testbench waiting out its long bounds.
 
 Mutant builds keep loops as loops (``--unroll-count 1``) and compile every
-generated file in a compiler call of its own, without the precompiled header, whose
-file differs from tree to tree. The unchanged build runs first on every core and
-fills the compiler cache, and each top-level mutant build then recompiles only the
-few generated files its line changes. One top-level mutant build (m25) took 34 s of
-CPU after the unchanged build, against 236 s for a whole build in eight groups with
-loops unrolled, with 35 of its 39 compiler calls served from the cache. A probe that
-adds a register changes the root header of the model and still misses the cache on
-most files. The Verification document gives the measurements.
+generated file in a compiler call of its own. The unchanged build runs first on every
+core and fills the compiler cache, without the precompiled header, whose file differs
+from tree to tree. For each mutant the runner has Verilator write the C++ and compares
+the generated headers with those of the unchanged build. When they all match, make
+runs without the precompiled header and recompiles only the few generated files that
+the line changes. One top-level mutant build (m25) took 34 s of CPU after the
+unchanged build, against 236 s for a whole build in eight groups with loops unrolled,
+with 35 of its 39 compiler calls served from the cache. A mutant that adds a
+register, or lets Verilator drop one as constant, changes the root header, which
+every generated file includes, so every call misses. Such a build uses the
+precompiled header, which halves its compile time. The Verification document gives
+the measurements.
 
 Several mutants are in flight at once (``--jobs``, the number of cores by default),
 and the builds among them are limited to ``--build-jobs``. Verilator runs on one

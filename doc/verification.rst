@@ -160,7 +160,13 @@ hierarchical, with ``--unroll-count 4``                  178 s
 
 The m25 build took 35 of its 39 compiler calls from the cache, because only two of the
 37 generated files changed. A mutant that adds a register, such as the probe p02,
-changes the root header and misses on most files. The cases ``smoke``, ``jobs_read``,
+or whose register Verilator drops as constant, such as m06, changes the root header
+and misses on every file. The runner therefore compiles such a build with the
+precompiled header, which it leaves out only where the headers match the unchanged
+build. The generated C++ of m06 compiled in 149 s of CPU time without it and in 70 s
+with it, and rows m06, m25 and p05 with the unchanged ``tb_top`` and its two base
+tests took 390 s of CPU time against 434 s, on two cores (``taskset -c 2,3``) of the
+shared machine at a load of about 20, with the same kills. The cases ``smoke``, ``jobs_read``,
 ``jobs_disable``, ``jobs_timer``, ``multistep`` and ``latency`` printed the same
 ``PASS`` lines (packets, latency, throughput and cycles) on the build with loops kept
 as on the unrolled one, in the same CPU time within 4 %. At ``-O1`` the same build

@@ -4,6 +4,7 @@ dv/mutants/probes.csv, on a copy of the tree, or runs the proof that a row names
 
 import argparse
 import csv
+import filecmp
 import importlib.util
 import json
 import os
@@ -41,21 +42,19 @@ NEAR_LINES = 40
 BUILD_MEMORY = 1.5 * 2**30
 
 
-def cached_make_flags(level):
-    """make_flags without the precompiled header, whose file differs in every tree and
-    would make the compiler cache miss on every generated file."""
-    option, flags = make_flags(level)
-    return [option, f"{flags} VK_PCH_I_FAST= VK_PCH_I_SLOW="]
-
-
 # The C++ is compiled without optimization: a mutant binary runs only one short case,
 # so compile time matters far more than simulation speed. Loops are kept as loops
 # (--unroll-count 1), which cuts the generated code of tb_top from 84 to 16 MB and
 # Verilator's own time from about 90 s to 10 s. Every generated file is compiled on its
 # own (--output-groups 0, as Verilator groups them by the job count otherwise), so that a
 # mutant recompiles only the few files it changes and takes the rest from the cache.
-FAST_BUILD = ["-O1", "--unroll-count", "1", "--output-groups", "0", *cached_make_flags("-O0")]
-TOP_FLAGS = ["--binary", "--timing", "--assert", *FAST_BUILD, "--x-assign", "unique",
+# Verilator only writes the C++ here, and Builder.build runs make on it.
+FAST_BUILD = ["-O1", "--unroll-count", "1", "--output-groups", "0"]
+FAST_MAKEFLAGS = make_flags("-O0")[1].split()
+# The precompiled header differs in every tree, so it makes the cache miss on every
+# generated file, but it halves the compile time of a build that misses anyway
+NO_PCH = ["VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
+TOP_FLAGS = ["--main", "--exe", "--timing", "--assert", *FAST_BUILD, "--x-assign", "unique",
              "--x-initial", "unique", "--timescale", "1ns/1ps", "-Wno-fatal",
              "--top-module", "tb_top", "-o", "tb_top", "-F", "rtl/vy_nbldpc.f", "-F", "dv/tb/tb_top.f"]
 UNIT_BENCHES = {"ecn": "tb_ecn", "cnp": "tb_cnp", "commit": "tb_commit"}
@@ -266,7 +265,7 @@ class Builder:
         top = UNIT_BENCHES[bench]
         sources = [str(path.relative_to(tree)) for pattern in UNIT_SOURCES[bench]
                    for path in sorted(tree.glob(pattern))]
-        command = [*make_jobs, "--binary", "--timing", "--assert", *FAST_BUILD,
+        command = [*make_jobs, "--main", "--exe", "--timing", "--assert", *FAST_BUILD,
                    "--timescale", "1ns/1ps", "-Wno-fatal", "--top-module", top, "-Mdir",
                    f"obj_{bench}", "-o", top, "+incdir+rtl/common", *sources]
         return command, tree / f"obj_{bench}" / top
@@ -347,13 +346,26 @@ class Builder:
             return "no build", rejected.strip()[:200], seconds
         return "error", f"proof ended {' '.join(status) or 'without a result'}: {log_tail(output, 1)[:160]}", seconds
 
-    def build(self, tree, bench, jobs=0):
-        """Returns (binary, status, detail, seconds) with status ok, no build or error."""
+    def build(self, tree, bench, jobs=0, reference=None):
+        """Returns (binary, status, detail, seconds) with status ok, no build or error.
+        A mutant build whose generated headers all match those of the unchanged tree in
+        reference is compiled without the precompiled header, so that the cache serves
+        every file the mutant left the same. A changed header makes every file miss."""
         arguments, binary = self.command(tree, bench, jobs)
+        folder = binary.parent
+        log = tree / f"build_{bench}.log"
         with self.slots:
             start = time.monotonic()
-            code, output = run([*self.prefix, "verilator", *arguments], tree, self.timeout,
-                               tree / f"build_{bench}.log", self.env)
+            code, output = run([*self.prefix, "verilator", *arguments], tree, self.timeout, log, self.env)
+            if code == 0:
+                cached = reference is None or same_headers(folder, reference / folder.relative_to(tree))
+                make = [*self.prefix, "make", "-C", str(folder), "-f", f"V{binary.name}.mk",
+                        "-j", str(jobs or self.make_jobs), *FAST_MAKEFLAGS, *(NO_PCH if cached else [])]
+                remaining = self.timeout - (time.monotonic() - start)
+                code, made = (run(make, tree, remaining, tree / f"make_{bench}.log", self.env)
+                              if remaining > 0 else (None, ""))
+                output += made
+                log.write_text(output)
             seconds = time.monotonic() - start
         if code is None:
             return None, "error", f"build ran out of {self.timeout} s", seconds
@@ -368,6 +380,12 @@ class Builder:
         first = next((line for line in output.splitlines() if "error" in line.lower()),
                      log_tail(output))
         return None, "error", f"build exit {code}: {first.strip()[:200]}", seconds
+
+
+def same_headers(folder, reference):
+    names = sorted(path.name for path in folder.glob("*.h"))
+    return names == sorted(path.name for path in reference.glob("*.h")) and all(
+        filecmp.cmp(folder / name, reference / name, shallow=False) for name in names)
 
 
 # Vectors, made once from the unchanged model
@@ -733,7 +751,7 @@ def main():
             return result, detail, 0.0, seconds
         # The unchanged build fills the compiler cache first, so mutant builds wait for it
         base_builds[bench].result()
-        binary, status, detail, build_seconds = builder.build(tree, bench)
+        binary, status, detail, build_seconds = builder.build(tree, bench, reference=base)
         took, problem = reference[(bench, name)].result()
         if binary is None and took is None:
             return "error", f"the unchanged tree fails {row['test']}: {problem}", build_seconds, 0.0
