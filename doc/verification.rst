@@ -128,7 +128,9 @@ with the same counts at all 4,529 coverage points.
 On the same machine at a load of 20 to 40, ``make formal`` took 563 s of wall time
 and 1,212 s of CPU time (1,188 s user and 24 s system) for its 7 proofs. The proof of
 ``vy_rrc`` took 562 s of that, close to what was then the 600 s limit of a proof, so
-the limit is now 1,200 s.
+the limit is now 1,200 s. Most of that time went into writing its cover traces from
+the solver, and with them replayed by Yosys, ``make formal JOBS=2`` now passes all 11
+proofs in 313 s of wall time and 550 s of CPU time at a load of about 20.
 
 For ``make mutants`` we ran row m01 alone once with each compiler, side by side
 (``MUTANT_FLAGS="--only m01 --build-jobs 2"``, which builds ``tb_top`` twice and runs

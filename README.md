@@ -168,10 +168,10 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | formal proofs, bounded ones with their depth | pass | 11 of 11 pass: 8 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out` with the run of status-only beats, the held end decision of `vy_sched_ctrl` against that run, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_rrc`) in 350 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` (see the known issues) | `make formal` |
 | deliberate test mutants killed | 30 per block, half in control logic, at most 2 waived | 30 of 30 of the decoder (15 control, 15 datapath) and 30 of 30 of the tracker (15 control, 15 datapath), none waived | `make mutants` |
 | checker probes caught by the check they name | all | 17 of 17: 7 at the input port, p08 and p09 on the run of status-only beats, caught by the job-flow checker, and p10 to p17 on the held end decision, each caught by the assertion of `synd/held_end` that it names | `make mutants` |
-| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 14.6 minutes (876 s) for the 60 drawn mutants and the 17 probes, with five builds at once and a peak of 3.2 GiB, within the `.ci/run` below | `make mutants` |
+| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 14.6 minutes (876 s) for the 60 drawn mutants and the 17 probes, with five builds at once and a peak of 3.2 GiB, within the `.ci/run` below. Parts of it measured since on two cores at a load of about 20 (`JOBS=2`, `MUTANT_FLAGS="--only ..."`): rows t01 to t06 took 97 s of CPU time with the tracker builds at `-O0`, against 154 s at `-Os`, and rows m06, m25 and p05 took 390 s with the precompiled header for m06, against 434 s without, with the same kills | `make mutants` |
 | CPU time of the coverage build of `tb_top` | none | 676 s with clang at `-O1`, against 2,044 s with GCC at `-Os` (Verilator's default) and the same simulation speed, on 8 cores of the shared machine at a load of 15 to 40 | `make test` |
-| CPU time of one top-level mutant build | none | 34 s for m25 after the unchanged build filled the compiler cache (35 of its 39 compiler calls served from the cache), against 236 s for a whole build in eight groups with loops unrolled, on the shared machine | `make mutants` |
-| `make formal` on 8 cores | none | 9.4 minutes (563 s) wall and 1,212 s of CPU time (1,188 s user, 24 s system) for the 7 proofs, on the shared machine at a load of 20 to 40 | `make formal` |
+| CPU time of one top-level mutant build | none | 34 s for m25 after the unchanged build filled the compiler cache (35 of its 39 compiler calls served from the cache), against 236 s for a whole build in eight groups with loops unrolled, on the shared machine. The generated C++ of m06, whose root header changes, compiles in 70 s with the precompiled header and 149 s without | `make mutants` |
+| `make formal` with `JOBS=2` | none | 5.2 minutes (313 s) wall and 550 s of CPU time (537 s user, 13 s system) for the 11 proofs, with `nice -n 10` on the shared 8-core machine at a load of about 20. Both tasks of the `vy_rrc` proof took 63 s of CPU time with the cover traces replayed by Yosys, against 367 s when the solver wrote them, run side by side with `sby -j 1` | `make formal` |
 | `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | 34.8 minutes (2,089 s) of wall time and 144.8 minutes of CPU time (138.7 user, 6.1 system) on 8 cores, beside a layout and, from its middle, `make synth` and `make gate`. The CPU time is within 4 % of the limit. No 2-core run has been tried | `.ci/run` |
 | lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 12.2 minutes (733 s) in the `.ci/run` above, on coverage builds beside a layout | `make lint elab test` |
 | size of the RTL | 7,000 to 9,500 lines, a guide only | 9,877 lines of SystemVerilog in `rtl/` outside `rtl/track`, above the guide, mostly because the six instances of `vy_rrc_job` in `vy_rrc` each list their 32 ports, and 2,544 in the tracker's `rtl/track` | none |
