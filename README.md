@@ -173,7 +173,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | CPU time of one top-level mutant build | none | 34 s for m25 after the unchanged build filled the compiler cache (35 of its 39 compiler calls served from the cache), against 236 s for a whole build in eight groups with loops unrolled, on the shared machine. The generated C++ of m06, whose root header changes, compiles in 70 s with the precompiled header and 149 s without | `make mutants` |
 | `make formal` with `JOBS=2` | none | 5.2 minutes (313 s) wall and 550 s of CPU time (537 s user, 13 s system) for the 11 proofs, with `nice -n 10` on the shared 8-core machine at a load of about 20. Both tasks of the `vy_rrc` proof took 63 s of CPU time with the cover traces replayed by Yosys, against 367 s when the solver wrote them, run side by side with `sby -j 1` | `make formal` |
 | `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | 34.8 minutes (2,089 s) of wall time and 144.8 minutes of CPU time (138.7 user, 6.1 system) on 8 cores, beside a layout and, from its middle, `make synth` and `make gate`. The CPU time is within 4 % of the limit. No 2-core run has been tried | `.ci/run` |
-| lint, elab and test alone | about ten minutes | not measured alone. The four test suites took 12.2 minutes (733 s) in the `.ci/run` above, on coverage builds beside a layout | `make lint elab test` |
+| lint, elab and test alone | about ten minutes | lint and elab not measured alone. The four test suites took 12.2 minutes (733 s) in the `.ci/run` above, on coverage builds beside a layout. `make test COVERAGE=1 JOBS=2` from an empty compiler cache took 18.1 minutes and 2,718 s of CPU time (2,663 s user, 54 s system) with the model scripts forked from one warm process, at a load of 5 to 13, against 38.0 minutes and 3,812 s (3,720 s user, 92 s system) with one process per script, at a load of about 20, both with 623 of 623 passing and the same coverage. Run back to back at the same load, the 115 generators and 87 job-flow checks took 253 s of CPU time forked and 1,036 s as processes of their own, with the same vector files and verdicts | `make test` |
 | size of the RTL | 7,000 to 9,500 lines, a guide only | 9,877 lines of SystemVerilog in `rtl/` outside `rtl/track`, above the guide, mostly because the six instances of `vy_rrc_job` in `vy_rrc` each list their 32 ports, and 2,544 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 14,127 to 14,613 in the lanes (8,409 to 8,853 without the selector), and 14,567 for `vy_ecn` synthesized alone as its layout unit | `make synth` |
 | cells of the whole design | 0.7 to 1 million | 1,326,877 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 17 minutes beside a layout and a `.ci/run` | `make synth` |
