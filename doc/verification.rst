@@ -44,7 +44,14 @@ counted as a failure.
 The top-level runner ``dv/tb/run_top.py`` builds ``tb_top`` once with Verilator and
 runs every case on that binary. The build runs beside the case generators, so the
 model writes the vectors while the C++ compiles, and the generators run at a lower
-priority so that they do not delay the build. Generators and simulations share a pool
+priority so that they do not delay the build. The generators and the job-flow checker
+are not started as new Python processes. They are forked from one process
+(``dv/model_pool.py``) that has imported the model and had galois compile its GF(16)
+kernels once, because that start-up takes about 6 s of CPU time, more than the model
+work of most cases. Each child runs its script as ``python3`` would, with its own log,
+time-out and exit code, and a server that cannot start or dies fails every case that
+waits on it. ``make mutants`` makes its top-level vectors and runs the checker the
+same way. Generators and simulations share a pool
 of ``--jobs`` slots (see below for its size). The
 longest cases go first, by the generator and simulation times of the previous run
 kept in the build folder. Without them, a generator is ranked by the codewords of its
@@ -121,7 +128,9 @@ with the same counts at all 4,529 coverage points.
 On the same machine at a load of 20 to 40, ``make formal`` took 563 s of wall time
 and 1,212 s of CPU time (1,188 s user and 24 s system) for its 7 proofs. The proof of
 ``vy_rrc`` took 562 s of that, close to what was then the 600 s limit of a proof, so
-the limit is now 1,200 s.
+the limit is now 1,200 s. Most of that time went into writing its cover traces from
+the solver, and with them replayed by Yosys, ``make formal JOBS=2`` now passes all 11
+proofs in 313 s of wall time and 550 s of CPU time at a load of about 20.
 
 For ``make mutants`` we ran row m01 alone once with each compiler, side by side
 (``MUTANT_FLAGS="--only m01 --build-jobs 2"``, which builds ``tb_top`` twice and runs
@@ -153,7 +162,13 @@ hierarchical, with ``--unroll-count 4``                  178 s
 
 The m25 build took 35 of its 39 compiler calls from the cache, because only two of the
 37 generated files changed. A mutant that adds a register, such as the probe p02,
-changes the root header and misses on most files. The cases ``smoke``, ``jobs_read``,
+or whose register Verilator drops as constant, such as m06, changes the root header
+and misses on every file. The runner therefore compiles such a build with the
+precompiled header, which it leaves out only where the headers match the unchanged
+build. The generated C++ of m06 compiled in 149 s of CPU time without it and in 70 s
+with it, and rows m06, m25 and p05 with the unchanged ``tb_top`` and its two base
+tests took 390 s of CPU time against 434 s, on two cores (``taskset -c 2,3``) of the
+shared machine at a load of about 20, with the same kills. The cases ``smoke``, ``jobs_read``,
 ``jobs_disable``, ``jobs_timer``, ``multistep`` and ``latency`` printed the same
 ``PASS`` lines (packets, latency, throughput and cycles) on the build with loops kept
 as on the unrolled one, in the same CPU time within 4 %. At ``-O1`` the same build
@@ -1646,7 +1661,10 @@ holds it. Its cover run reaches two requests queued in one cycle, three requests
 in the request FIFO, a full status-only FIFO, every job ending in one cycle, a tag reused while its old request is still
 outstanding, and a cancelled request dropped at the head while its tag already
 waits with a new one. Both tasks of ``dv/formal/rrc/vy_rrc.sby`` pass: the proof
-closes by induction in about a minute, and every cover is reached by step 19.
+closes by induction in about a minute, and every cover is reached by step 19. The
+cover task writes its traces with ``vcd_sim on``, which has Yosys replay each witness
+into the VCD file. Dumping the traces from the solver took 302 of the 350 s of the
+task in a CI run, because Bitwuzla is asked for every signal at every step.
 
 =========  ===========================  ============================================  ===================
 unit       proof                        properties                                    result

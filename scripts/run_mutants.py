@@ -4,6 +4,7 @@ dv/mutants/probes.csv, on a copy of the tree, or runs the proof that a row names
 
 import argparse
 import csv
+import filecmp
 import importlib.util
 import json
 import os
@@ -29,6 +30,7 @@ TRACK_RUNNER = Path("dv/track_tb/run_track.py")
 MAX_WAIVERS = 2
 
 sys.path.insert(0, str(ROOT / "dv"))
+from model_pool import ModelPool  # noqa: E402
 from run_tests import make_flags  # noqa: E402
 
 # A row's line may have moved since the draw: the old text is looked for this far
@@ -40,21 +42,19 @@ NEAR_LINES = 40
 BUILD_MEMORY = 1.5 * 2**30
 
 
-def cached_make_flags(level):
-    """make_flags without the precompiled header, whose file differs in every tree and
-    would make the compiler cache miss on every generated file."""
-    option, flags = make_flags(level)
-    return [option, f"{flags} VK_PCH_I_FAST= VK_PCH_I_SLOW="]
-
-
 # The C++ is compiled without optimization: a mutant binary runs only one short case,
 # so compile time matters far more than simulation speed. Loops are kept as loops
 # (--unroll-count 1), which cuts the generated code of tb_top from 84 to 16 MB and
 # Verilator's own time from about 90 s to 10 s. Every generated file is compiled on its
 # own (--output-groups 0, as Verilator groups them by the job count otherwise), so that a
 # mutant recompiles only the few files it changes and takes the rest from the cache.
-FAST_BUILD = ["-O1", "--unroll-count", "1", "--output-groups", "0", *cached_make_flags("-O0")]
-TOP_FLAGS = ["--binary", "--timing", "--assert", *FAST_BUILD, "--x-assign", "unique",
+# Verilator only writes the C++ here, and Builder.build runs make on it.
+FAST_BUILD = ["-O1", "--unroll-count", "1", "--output-groups", "0"]
+FAST_MAKEFLAGS = make_flags("-O0")[1].split()
+# The precompiled header differs in every tree, so it makes the cache miss on every
+# generated file, but it halves the compile time of a build that misses anyway
+NO_PCH = ["VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
+TOP_FLAGS = ["--main", "--exe", "--timing", "--assert", *FAST_BUILD, "--x-assign", "unique",
              "--x-initial", "unique", "--timescale", "1ns/1ps", "-Wno-fatal",
              "--top-module", "tb_top", "-o", "tb_top", "-F", "rtl/vy_nbldpc.f", "-F", "dv/tb/tb_top.f"]
 UNIT_BENCHES = {"ecn": "tb_ecn", "cnp": "tb_cnp", "commit": "tb_commit"}
@@ -265,7 +265,7 @@ class Builder:
         top = UNIT_BENCHES[bench]
         sources = [str(path.relative_to(tree)) for pattern in UNIT_SOURCES[bench]
                    for path in sorted(tree.glob(pattern))]
-        command = [*make_jobs, "--binary", "--timing", "--assert", *FAST_BUILD,
+        command = [*make_jobs, "--main", "--exe", "--timing", "--assert", *FAST_BUILD,
                    "--timescale", "1ns/1ps", "-Wno-fatal", "--top-module", top, "-Mdir",
                    f"obj_{bench}", "-o", top, "+incdir+rtl/common", *sources]
         return command, tree / f"obj_{bench}" / top
@@ -275,7 +275,7 @@ class Builder:
         (status, detail, build seconds, test seconds) with status pass, fail, no build
         or error."""
         command = [sys.executable, str(source / TRACK_RUNNER), "--rtl", str(tree / "rtl" / "vy_track.f"),
-                   "--build", str(tree / "track_build" / name), "--jobs", "1", "--build-timeout",
+                   "--build", str(tree / "track_build" / name), "--jobs", "1", "--quick-build", "--build-timeout",
                    str(self.timeout), "--timeout", str(timeout), name]
         with self.slots:
             start = time.monotonic()
@@ -346,13 +346,26 @@ class Builder:
             return "no build", rejected.strip()[:200], seconds
         return "error", f"proof ended {' '.join(status) or 'without a result'}: {log_tail(output, 1)[:160]}", seconds
 
-    def build(self, tree, bench, jobs=0):
-        """Returns (binary, status, detail, seconds) with status ok, no build or error."""
+    def build(self, tree, bench, jobs=0, reference=None):
+        """Returns (binary, status, detail, seconds) with status ok, no build or error.
+        A mutant build whose generated headers all match those of the unchanged tree in
+        reference is compiled without the precompiled header, so that the cache serves
+        every file the mutant left the same. A changed header makes every file miss."""
         arguments, binary = self.command(tree, bench, jobs)
+        folder = binary.parent
+        log = tree / f"build_{bench}.log"
         with self.slots:
             start = time.monotonic()
-            code, output = run([*self.prefix, "verilator", *arguments], tree, self.timeout,
-                               tree / f"build_{bench}.log", self.env)
+            code, output = run([*self.prefix, "verilator", *arguments], tree, self.timeout, log, self.env)
+            if code == 0:
+                cached = reference is None or same_headers(folder, reference / folder.relative_to(tree))
+                make = [*self.prefix, "make", "-C", str(folder), "-f", f"V{binary.name}.mk",
+                        "-j", str(jobs or self.make_jobs), *FAST_MAKEFLAGS, *(NO_PCH if cached else [])]
+                remaining = self.timeout - (time.monotonic() - start)
+                code, made = (run(make, tree, remaining, tree / f"make_{bench}.log", self.env)
+                              if remaining > 0 else (None, ""))
+                output += made
+                log.write_text(output)
             seconds = time.monotonic() - start
         if code is None:
             return None, "error", f"build ran out of {self.timeout} s", seconds
@@ -369,6 +382,12 @@ class Builder:
         return None, "error", f"build exit {code}: {first.strip()[:200]}", seconds
 
 
+def same_headers(folder, reference):
+    names = sorted(path.name for path in folder.glob("*.h"))
+    return names == sorted(path.name for path in reference.glob("*.h")) and all(
+        filecmp.cmp(folder / name, reference / name, shallow=False) for name in names)
+
+
 # Vectors, made once from the unchanged model
 
 def top_runner(source):
@@ -378,7 +397,7 @@ def top_runner(source):
     return module
 
 
-def top_vectors(source, build_dir, name, timeout):
+def top_vectors(source, build_dir, name, timeout, models):
     case_file = source / "dv" / "tests" / "cases" / f"{name}.json"
     if not case_file.is_file():
         return None, f"no case file {case_file}"
@@ -391,8 +410,8 @@ def top_vectors(source, build_dir, name, timeout):
             return None, f"unknown checker {case['checker']}"
         case["checker_path"] = str(runner.CHECKERS[case["checker"]])
     out = build_dir / "vectors" / name
-    command = [sys.executable, str(generator), "--case", str(case_file), "--out", str(out)]
-    code, output = run(command, source, timeout, build_dir / "vectors" / f"{name}.gen.log")
+    code, output, _, _ = models.run(generator, ["--case", case_file, "--out", out],
+                                    build_dir / "vectors" / f"{name}.gen.log", timeout)
     if code != 0:
         return None, f"vector generation failed: {log_tail(output, 1)}"
     return (out, case), ""
@@ -450,7 +469,7 @@ def run_until_check(command, cwd, timeout, log, stop=CHECK_FAILED):
     return (None if expired.is_set() else code), output
 
 
-def run_test(binary, bench, name, vectors, seed, log, timeout, stop_early=False, probe=None):
+def run_test(binary, bench, name, vectors, seed, log, timeout, models, stop_early=False, probe=None):
     """Returns (outcome, detail): pass, fail (a check failed), crash or timeout. For a
     probe, given as the pattern of its check, fail means that check failed, and a run
     that failed only on other checks is missed."""
@@ -484,8 +503,8 @@ def run_test(binary, bench, name, vectors, seed, log, timeout, stop_early=False,
                         if line.startswith(("PASS ", "FAIL "))), "")
         passed = code == 0 and summary.startswith("PASS ")
         if passed and "checker_path" in case:
-            command = [sys.executable, case["checker_path"], "--vectors", str(directory), "--trace", str(trace)]
-            code, checked = run(command, binary.parent, timeout, log.with_suffix(".check.log"))
+            code, checked, _, _ = models.run(case["checker_path"], ["--vectors", directory, "--trace", trace],
+                                             log.with_suffix(".check.log"), timeout)
             if code is None:
                 return "timeout", f"checker ran out of {timeout} s"
             output += checked
@@ -638,11 +657,14 @@ def main():
     base = build_dir / "base"
     make_tree(source, base)
     pool = ThreadPoolExecutor(max(4, args.jobs + len(tests)))
+    # Top-level vectors and checkers run on one warm model of the source tree
+    models = (ModelPool(build_dir / "logs" / "model_pool.log", source / "dv" / "model")
+              if "top" in tests else None)
     # The top-level mutants wait for the unchanged tb_top, so it takes every core
     base_builds = {bench: pool.submit(builder.build, base, bench, cores if bench == "top" else 0)
                    for bench in sorted(tests, key=lambda bench: bench != "top")
                    if bench not in ("track", "formal")}
-    vector_jobs = {("top", name): pool.submit(top_vectors, source, build_dir, name, args.gen_timeout)
+    vector_jobs = {("top", name): pool.submit(top_vectors, source, build_dir, name, args.gen_timeout, models)
                    for name in sorted(tests.get("top", ()))}
     unit_jobs = {bench: pool.submit(unit_vectors, source, build_dir, bench, names, args.gen_timeout)
                  for bench, names in tests.items() if bench not in ("top", "track", "formal")}
@@ -683,7 +705,7 @@ def main():
             return None, problem or detail
         test_start = time.monotonic()
         outcome, detail = run_test(binary, bench, name, item, args.seed,
-                                   build_dir / "logs" / f"base_{bench}_{name}.log", 3600)
+                                   build_dir / "logs" / f"base_{bench}_{name}.log", 3600, models)
         took = time.monotonic() - test_start
         print(f"base {bench}:{name}: {outcome} ({took:.0f} s) {detail}", flush=True)
         return (took if outcome == "pass" else None), detail
@@ -729,7 +751,7 @@ def main():
             return result, detail, 0.0, seconds
         # The unchanged build fills the compiler cache first, so mutant builds wait for it
         base_builds[bench].result()
-        binary, status, detail, build_seconds = builder.build(tree, bench)
+        binary, status, detail, build_seconds = builder.build(tree, bench, reference=base)
         took, problem = reference[(bench, name)].result()
         if binary is None and took is None:
             return "error", f"the unchanged tree fails {row['test']}: {problem}", build_seconds, 0.0
@@ -741,7 +763,7 @@ def main():
         test_start = time.monotonic()
         probe = re.compile(row["check"]) if row.get("check") else None
         outcome, detail = run_test(binary, bench, name, vectors_of(bench, name)[0], args.seed,
-                                   build_dir / "logs" / f"{row['id']}_{name}.log", limit,
+                                   build_dir / "logs" / f"{row['id']}_{name}.log", limit, models,
                                    stop_early=True, probe=probe)
         shutil.copy(tree / f"build_{bench}.log", build_dir / "logs" / f"{row['id']}_build.log")
         if not args.keep:
@@ -763,6 +785,8 @@ def main():
         print(f"{row['id']} {status}  {row['test']}  (build {build_seconds:.0f} s, test "
               f"{test_seconds:.0f} s)  {detail}", flush=True)
     pool.shutdown()
+    if models:
+        models.close()
     sampler.done.set()
 
     print_table(rows, results)
