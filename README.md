@@ -151,7 +151,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| clock | one clock at 425 MHz on ASAP7 | one clock (`clk_i`, 2,353 ps), missed after synthesis of the current RTL (see the slack row) and not timed after place and route of the whole design | `make synth` |
+| clock | one clock at 425 MHz on ASAP7 | one clock (`clk_i`, 2,353 ps), met after synthesis (see the slack row) and not timed after place and route of the whole design | `make synth` |
 | latency deviation from the formula, every decode packet with ready held high | 0 cycles | 0 cycles on every decode packet of the cases with ready held high | `make test` |
 | idle latency, default profile | formula | 265 + 288 I cycles | `make test` |
 | default-profile iteration time | at most 352 cycles | 288 cycles (no stalls) | `make test` |
@@ -178,21 +178,21 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | lint, elab and test alone | about ten minutes | lint and elab not measured alone. The four test suites took 12.2 minutes (733 s) in the `.ci/run` above, on coverage builds beside a layout. `make test COVERAGE=1 JOBS=2` from an empty compiler cache took 18.1 minutes and 2,718 s of CPU time (2,663 s user, 54 s system) with the model scripts forked from one warm process, at a load of 5 to 13, against 38.0 minutes and 3,812 s (3,720 s user, 92 s system) with one process per script, at a load of about 20, both with 623 of 623 passing and the same coverage. Run back to back at the same load, the 115 generators and 87 job-flow checks took 253 s of CPU time forked and 1,036 s as processes of their own, with the same vector files and verdicts | `make test` |
 | size of the RTL | 7,000 to 9,500 lines, a guide only | 9,899 lines of SystemVerilog in `rtl/` outside `rtl/track`, above the guide, mostly because the six instances of `vy_rrc_job` in `vy_rrc` each list their 25 ports, and 2,544 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 14,127 to 14,613 in the lanes (8,409 to 8,853 without the selector), and 14,567 for `vy_ecn` synthesized alone as its layout unit | `make synth` |
-| cells of the whole design | 0.7 to 1 million | 1,326,877 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 17 minutes beside a layout and a `.ci/run` | `make synth` |
+| cells of the whole design | 0.7 to 1 million | 1,337,811 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 21 minutes and 5.3 GiB beside two layouts | `make synth` |
 | macros | about 280 register files and 32 RAMs | 305 `fakeregfile_128x64` (177 in the top, 4 in each lane) and 32 `fakeram_256x64` | `make synth` |
-| slack of the synthesized design at 425 MHz before placement, setup at the slow corner and hold at the fast corner | at least 0 | missed: setup -1,692.9 ps (TNS -3,494.7 ns) and hold +1.4 ps (TNS 0) on the current RTL, so `make synth` fails. The worst path runs from the abort tag of `vy_regs` through `vy_rrc` into the end decision of `vy_sched_ctrl`, whose one unbuffered net then drives 156 fF into the per-tag job logic of `vy_rrc` and takes 2.3 ns, and on to `vy_ingest_strobe`. The RTL before the change of `vy_rrc` had setup +270.9 ps (TNS 0) | `make synth` |
+| slack of the synthesized design at 425 MHz before placement, setup at the slow corner and hold at the fast corner | at least 0 | met: setup +302.8 ps (TNS 0) and hold +1.4 ps (TNS 0). Before each event tag was decoded once in `vy_rrc`, one unbuffered net from the end decision of `vy_sched_ctrl` into the kept per-tag job logic of `vy_rrc` took 2.3 ns and setup missed by 1,692.9 ps | `make synth` |
 | synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass | `make gate-reset-top` |
 | the same with X on every data input while its valid is low | pass | pass | `make gate-reset-top` |
 | each lane netlist alone leaves reset from X with its macro enables, buffer addresses and valids known | pass | pass for `vy_cnp_lane` and `vy_vnp_lane` | `make gate-reset-cnp`, `make gate-reset-vnp` |
-| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (simulated in 68 s) | `make gate-smoke` |
-| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 127 s and 129 s | `make gate-soft` |
+| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (simulated in 61 s) | `make gate-smoke` |
+| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 116 s and 117 s | `make gate-soft` |
 | `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized | `make gate-smoke` |
 | `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 18,989 cells and 4 macros on 7,087 um2, 0 unrouted nets, 0 router DRC violations, 1,102 hold buffers, setup +71.5 ps (WC) and +213.4 ps (BC), hold +69.7 ps (WC) and +13.5 ps (BC), recovery of `rst_ni` +1,165.2 and +1,111.2 ps, removal +72.8 and +155.6 ps, clock tree 239.2 to 364.3 ps at WC, 37 minutes, 6.2 GiB | `make pnr PNR_UNITS=vy_vnp_lane` |
 | `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt, with a hold margin of 40 ps: 9,751 cells and 5 macros on a 4,603 um2 die at 56 % utilization, 0 unrouted nets, 0 router DRC violations, 417 hold buffers, setup +37.3 ps (WC) and +204.8 ps (BC), hold +57.2 ps (WC) and +19.6 ps (BC), recovery of `rst_ni` +688.1 and +847.9 ps, removal +117.4 and +184.0 ps, clock tree 146.3 to 178.8 ps at WC, 17 minutes, 4.3 GiB. The first attempt, with the margin of 20 ps, missed hold at BC by 0.4 ps at a macro pin of the register table | `make pnr PNR_UNITS=vy_regs` |
 | `vy_sel6of16` (the lane selector of `vy_ingest`, `W` = 6) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 6,430 cells on 1,702 um2, 0 unrouted nets, 0 router DRC violations, 86 hold buffers, setup +564.7 ps (WC) and +779.5 ps (BC), hold +76.4 ps (WC) and +8.0 ps (BC), clock tree 143.2 to 167.4 ps at WC, 10 minutes, 2.8 GiB. It has no flop with an asynchronous clear, so no recovery or removal check | `make pnr PNR_UNITS=vy_sel6of16` |
-| `vy_ingest_llr` (the LLR conversion of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. Under the earlier constraints it routed clean with no negative slack (25,319 cells) | `make pnr PNR_UNITS=vy_ingest_llr` |
+| `vy_ingest_llr` (the LLR conversion of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt, with a hold margin of 40 ps: 27,865 cells on a 6,193 um2 die at 56 % utilization, 0 unrouted nets, 0 router DRC violations, 1,198 hold buffers, setup +484.6 ps (WC) and +763.0 ps (BC), hold +79.9 ps (WC) and +12.3 ps (BC), clock tree 202.1 to 241.2 ps at WC, 48 minutes, 7.0 GiB. It has no flop with an asynchronous clear, so no recovery or removal check. The first attempt, with the margin of 20 ps, missed hold at BC by 2.3 ps between two flops of the conversion | `make pnr PNR_UNITS=vy_ingest_llr` |
 | `vy_ingest_strobe` (strobe collection, strobe-count memory and conversion control of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.1 ps: 6,325 cells and 6 macros on 7,667 um2 at 32 % utilization, 0 unrouted nets, 0 router DRC violations, 484 hold buffers, setup +19.3 ps (WC) and +245.4 ps (BC), hold +58.2 ps (WC) and -3.1 ps (BC), recovery of `rst_ni` +999.5 and +1,018.3 ps, removal +121.9 and +185.3 ps, clock tree 177.1 to 227.2 ps at WC, 9 minutes, 3.7 GiB. The miss is at the output `chw_valid_o`, launched straight from a flop on a BC tree of 95 ps, so it changes 151.9 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by the same 3.1 ps there | `make pnr PNR_UNITS=vy_ingest_strobe` |
-| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed setup at WC in both attempts, by 319.9 ps at best: 33,357 cells on a 10,020 um2 die at 44 % utilization, 0 unrouted nets, 0 router DRC violations, 453 hold buffers, setup -319.9 ps (WC) and +109.9 ps (BC), hold +83.3 ps (WC) and +14.8 ps (BC), recovery of `rst_ni` +783.1 and +916.1 ps, removal +102.6 and +173.7 ps, clock tree 248.6 to 308.9 ps at WC, 61 minutes, 10.1 GiB. The miss is the path from `wait_release_tag_i` to `timeout_o`, about 780 ps of logic where the abort chain leaves `vy_rrc` 470 ps (20 %). The second attempt ran on the RTL that keeps the release, decode and abort inputs off `timeout_o`, and missed by 365.3 ps from `wait_release_tag_i` to `event_o[6]`, the ended-job event, which depends on the release by the rules of the Interface document. This is the first layout of `vy_rrc` to route clean. Both attempts ran on RTL before the job events were evaluated again for the tag of each abort-chain output and before a loading job marked for abort in its expiry cycle was kept off the timeout. The current RTL has no negative slack at WC after synthesis and floorplan (worst +21.9 ps, from `dec_end_i` to `timeout_tag_o`, where the RTL of the second attempt has -268.9 ps from `wait_release_tag_i` to `event_o[6]`). Its one layout was stopped in detailed routing at the end of the working time (iteration 1, 4,434 violations, 10.9 GB), so it gives no figure | `make pnr PNR_UNITS=vy_rrc` |
+| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed setup at WC in both attempts, by 319.9 ps at best: 33,357 cells on a 10,020 um2 die at 44 % utilization, 0 unrouted nets, 0 router DRC violations, 453 hold buffers, setup -319.9 ps (WC) and +109.9 ps (BC), hold +83.3 ps (WC) and +14.8 ps (BC), recovery of `rst_ni` +783.1 and +916.1 ps, removal +102.6 and +173.7 ps, clock tree 248.6 to 308.9 ps at WC, 61 minutes, 10.1 GiB. The miss is the path from `wait_release_tag_i` to `timeout_o`, about 780 ps of logic where the abort chain leaves `vy_rrc` 470 ps (20 %). The second attempt ran on the RTL that keeps the release, decode and abort inputs off `timeout_o`, and missed by 365.3 ps from `wait_release_tag_i` to `event_o[6]`, the ended-job event, which depends on the release by the rules of the Interface document. This is the first layout of `vy_rrc` to route clean. Both attempts ran on RTL before the job events were evaluated again for the tag of each abort-chain output and before a loading job marked for abort in its expiry cycle was kept off the timeout. The current RTL has not been laid out to the end. Its layout reached global routing, where the repair left -35.1 ps at `event_o[6]`, an estimate before detailed routing and not a figure, and its detailed routing was not run, because it needs about 11 GB and the machine's memory went to `vy_rotate` | `make pnr PNR_UNITS=vy_rrc` |
 | `vy_ecn` (one ECN of the check-node lane, with its selector) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 14,967 cells on a 3,946 um2 die at 50 % utilization, 0 unrouted nets, 0 router DRC violations, 118 hold buffers, setup +286.7 ps (WC) and +484.9 ps (BC), hold +46.3 ps (WC) and +2.1 ps (BC), recovery of `rst_ni` +1,158.8 and +1,100.3 ps, removal +108.8 and +172.9 ps, clock tree 155.7 to 193.7 ps at WC, 35 minutes, 7.3 GiB, with AO221 and AO32 left out. The first attempt, with the stock hold repair, routed clean as well and missed hold at BC by 18.2 ps | `make pnr PNR_UNITS=vy_ecn` |
 | `vy_cnp_lane_pipe` (the lane's own logic: entry multiply, delay lines, buffer controls and macros, exit divide) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.9 ps at best: 4,827 cells and 4 macros on 5,095 um2, 0 unrouted nets, 0 router DRC violations, 157 hold buffers, setup +180.7 ps (WC) and +222.9 ps (BC), hold +40.3 ps (WC) and -3.9 ps (BC), recovery of `rst_ni` +1,009.9 and +1,033.5 ps, removal +135.6 and +194.4 ps, clock tree 147.1 to 193.4 ps at WC, 11 minutes, 3.1 GiB. The miss is at the output `fwd_ecn_b_o`, launched straight from a flop on a BC tree of 84 ps, so it changes 151.1 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by 21.2 ps | `make pnr PNR_UNITS=vy_cnp_lane_pipe` |
 | `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 4,673 cells and 11 macros on an 11,893 um2 die at 37 % utilization, 0 unrouted nets, 0 router DRC violations, 1,084 hold buffers, setup +157.3 ps (WC) and +240.2 ps (BC), hold +48.9 ps (WC) and +47.5 ps (BC), clock tree 200.7 to 207.7 ps at WC, 17 minutes, 4.3 GiB. It has no flop with an asynchronous clear, so no recovery or removal check. The macro data pins fed straight from the inputs need chains of hold buffers, so its repairs may insert more than the stock fifth of the instances (`syn/hold_buffers.tcl`). The first attempt stopped at clock tree synthesis, where the repair reached that limit with 720 buffers and -99.8 ps left | `make pnr PNR_UNITS=vy_mem_bank` |
@@ -299,19 +299,11 @@ the fitted valley that replaced it (see the known issues).
 
 ## Known issues
 
-- `make synth` fails on setup at the slow corner, by 1,692.9 ps on the current RTL. The
-  synthesis timing has no buffering between modules, and the end decision of
-  `vy_sched_ctrl` (the tags of `dec_end_o`) reaches the per-tag job logic of `vy_rrc`,
-  whose hierarchy is kept, through one net of 156 fF that an INVx1 drives in 2.3 ns.
-  A unit layout buffers that net inside `vy_rrc`, behind its input port, and no layout
-  of the current `vy_rrc` has reached its end. Decoding each tag once in `vy_rrc` and
-  handing every job its own hit would take the fanout off that net. The RTL before the
-  change of `vy_rrc` met setup after synthesis by 270.9 ps.
-- The design is 1,326,877 cells in `make synth` against the planned 0.7 to 1 million.
+- The design is 1,337,811 cells in `make synth` against the planned 0.7 to 1 million.
   The 16 `vy_cnp_lane` instances take 745,040 (about 43,600 in their three ECNs with
   their selectors and 2,981 in the lane's own logic and buffer wrappers each), the 16
-  `vy_vnp_lane` about 270,700 and `vy_ingest` about 122,000, of which 95,104 are its
-  sixteen lane selectors. Before the storage of `vy_synd` and `vy_sched_tables` moved
+  `vy_vnp_lane` 270,672 and the rest of the top 322,131, of which about 95,000 are the
+  sixteen lane selectors of `vy_ingest`. Before the storage of `vy_synd` and `vy_sched_tables` moved
   to RAM the design was 1,570,664 cells.
 - The write mask of `fakeregfile_128x64` is driven active high, as the simulation
   model reads it. Neither the LEF nor the Liberty file of the platform states its
@@ -384,16 +376,17 @@ the fitted valley that replaced it (see the known issues).
   taken off the timeout and abandon outputs, as the Interface document wants
   (`race_abort_expiry`), which puts the abort tag on the abandon port. After synthesis
   and floorplan at WC (`make -f $FLOW_HOME/Makefile ... DESIGN_NAME=vy_rrc floorplan`
-  with the unit's constraints), the worst path of the unit has +84.0 ps, from
+  with the unit's constraints), the worst path of the unit had +84.0 ps, from
   `wait_release_tag_i` to the request register, where the RTL of the second layout
-  has -268.9 ps from `wait_release_tag_i` to `event_o[6]`. The worst path to an
-  output has +155.4 ps, from `abort_tag_i` to `abort_now_o`, and neither `dec_end_i`
-  nor `wait_release_i` has a path to `timeout_o` or `timeout_tag_o`. Before each
-  event tag was decoded once in `vy_rrc`, the worst path had +21.9 ps, from
-  `dec_end_i` to `timeout_tag_o`, and before the abort change +111.7 ps. The second layout missed by 96 ps more
-  than the floorplan figure of its RTL, so these margins are small, and the one layout
-  of the current RTL was stopped in detailed routing, so it gives no figure. The restructured unit has 34,606 cells (4,565 um2) after
-  synthesis, 18 % more than the 29,289 (3,878 um2) before.
+  has -268.9 ps from `wait_release_tag_i` to `event_o[6]`, and neither `dec_end_i` nor
+  `wait_release_i` has a path to `timeout_o` or `timeout_tag_o`. That figure was taken
+  before an abort mark was ranked ahead of an input error and an error response of a
+  loading read, which adds the mark of the response's job to the abandon port, and the
+  floorplan was not measured again after it. The layout of the current RTL reached
+  global routing with -35.1 ps left at `event_o[6]` after the repair, and its detailed
+  routing was not run. The second layout missed by 96 ps more than the floorplan figure
+  of its RTL, so the current RTL would likely miss setup at WC as well. The
+  restructured unit has 32,612 cells (4,254 um2) after synthesis alone.
 - The check-node lane (46,565 cells) is laid out by its parts, `vy_ecn` and
   `vy_cnp_lane_pipe`, because four runs of the whole lane never finished. Each part's
   layout covers every instance of it, but no layout joins the three ECNs and the pipe
