@@ -161,22 +161,22 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | jobs live at once | 32 | 32 (`flow_grosbeak`) | `make test` |
 | profiles loaded at run time | up to 4 | 4, in the job-flow cases | `make test` |
 | SNR gap of fixed point against floating-point EMS at its best offsets (gamma_ch 2, gamma_c2v 1 nats), FER 1e-2, step 2, 2,000 codewords per point | at most 0.2 dB | +0.05 dB (10.06 against 10.01 dB, each within about 0.1 dB) | `make accuracy` |
-| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 674 of 676: 505 model tests (364 of the decoder's model, 141 of the tracker's), 18 check-node tests, 119 top-level cases and 34 tracker cases, with no known failure | `make test` |
+| self-checking tests, with back-pressure, errors and reset under traffic, from random initial state with assertions on | all pass | 696 of 696: 512 model tests (366 of the decoder's model, 146 of the tracker's), 18 check-node tests, 126 top-level cases and 40 tracker cases, with no known failure | `make test` |
 | reset in mid-traffic, and an access on every port in the first cycle after it | pass | pass (`jobs_reset`, `flow_linnet`) | `make test` |
 | Verilator `-Wall` and slang on both blocks | clean, every waiver with a reason | clean, with one waiver in the `Makefile` (`UNUSEDPARAM`), 24 `lint_off` lines in the decoder's RTL and 8 in the tracker's, each with its reason | `make lint` |
 | unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
-| line and branch coverage of the RTL | 90 % each, every exclusion with a reason | lines 98.6 % (98.8 % with the listed waivers, each with its reason), branches 96.9 % (97.7 %), both blocks together; the decoder 99.4 % of lines and 98.4 % of branches, its units 94.9 to 100 % of lines and 93.6 to 100 % of branches, the tracker 95.9 % and 93.0 %. `make coverage` fails under 90 % in any unit or block | `make coverage` |
+| line and branch coverage of the RTL | 90 % each, every exclusion with a reason | lines 98.6 % (98.8 % with the listed waivers, each with its reason), branches 97.0 % (97.8 %), both blocks together; the decoder 99.5 % of lines and 98.5 % of branches, its units 94.9 to 100 % of lines and 93.6 to 100 % of branches, the tracker 95.9 % and 93.0 %. `make coverage` fails under 90 % in any unit or block | `make coverage` |
 | test-plan cover points hit | all | 34 of 34 of the decoder and 37 of 37 of the tracker | `make coverage` |
-| formal proofs, bounded ones with their depth | pass | 11 of 11 pass: 8 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out` with the run of status-only beats, the held end decision of `vy_sched_ctrl` against that run, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_rrc`) in 350 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` (see the known issues) | `make formal` |
+| formal proofs, bounded ones with their depth | pass | 11 of 11 pass: 8 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out` with the run of status-only beats, the held end decision of `vy_sched_ctrl` against that run, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_sel6of16` at 7 candidates) in 112.9 s and `vy_rrc` in 51.5 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` (see the known issues) | `make formal` |
 | deliberate test mutants killed | 30 per block, half in control logic, at most 2 waived | 30 of 30 of the decoder (15 control, 15 datapath) and 30 of 30 of the tracker (15 control, 15 datapath), none waived | `make mutants` |
 | checker probes caught by the check they name | all | 17 of 17: 7 at the input port, p08 and p09 on the run of status-only beats, caught by the job-flow checker, and p10 to p17 on the held end decision, each caught by the assertion of `synd/held_end` that it names | `make mutants` |
-| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 14.6 minutes (876 s) for the 60 drawn mutants and the 17 probes, with five builds at once and a peak of 3.2 GiB, within the `.ci/run` below. Parts of it measured since on two cores at a load of about 20 (`JOBS=2`, `MUTANT_FLAGS="--only ..."`): rows t01 to t06 took 97 s of CPU time with the tracker builds at `-O0`, against 154 s at `-Os`, and rows m06, m25 and p05 took 390 s with the precompiled header for m06, against 434 s without, with the same kills | `make mutants` |
+| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 7.7 minutes (460 s) for the 60 drawn mutants and the 17 probes, all 77 killed, with five builds at once and a peak of 2.8 GiB, within the `.ci/run` below. Parts of it measured on two cores at a load of about 20 (`JOBS=2`, `MUTANT_FLAGS="--only ..."`): rows t01 to t06 took 97 s of CPU time with the tracker builds at `-O0`, against 154 s at `-Os`, and rows m06, m25 and p05 took 390 s with the precompiled header for m06, against 434 s without, with the same kills | `make mutants` |
 | CPU time of the coverage build of `tb_top` | none | 676 s with clang at `-O1`, against 2,044 s with GCC at `-Os` (Verilator's default) and the same simulation speed, on 8 cores of the shared machine at a load of 15 to 40 | `make test` |
 | CPU time of one top-level mutant build | none | 34 s for m25 after the unchanged build filled the compiler cache (35 of its 39 compiler calls served from the cache), against 236 s for a whole build in eight groups with loops unrolled, on the shared machine. The generated C++ of m06, whose root header changes, compiles in 70 s with the precompiled header and 149 s without | `make mutants` |
 | `make formal` with `JOBS=2` | none | 5.2 minutes (313 s) wall and 550 s of CPU time (537 s user, 13 s system) for the 11 proofs, with `nice -n 10` on the shared 8-core machine at a load of about 20. Both tasks of the `vy_rrc` proof took 63 s of CPU time with the cover traces replayed by Yosys, against 367 s when the solver wrote them, run side by side with `sby -j 1` | `make formal` |
-| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | 34.8 minutes (2,089 s) of wall time and 144.8 minutes of CPU time (138.7 user, 6.1 system) on 8 cores, beside a layout and, from its middle, `make synth` and `make gate`. The CPU time is within 4 % of the limit. No 2-core run has been tried | `.ci/run` |
-| lint, elab and test alone | about ten minutes | lint and elab not measured alone. The four test suites took 12.2 minutes (733 s) in the `.ci/run` above, on coverage builds beside a layout. `make test COVERAGE=1 JOBS=2` from an empty compiler cache took 18.1 minutes and 2,718 s of CPU time (2,663 s user, 54 s system) with the model scripts forked from one warm process, at a load of 5 to 13, against 38.0 minutes and 3,812 s (3,720 s user, 92 s system) with one process per script, at a load of about 20, both with 623 of 623 passing and the same coverage. Run back to back at the same load, the 115 generators and 87 job-flow checks took 253 s of CPU time forked and 1,036 s as processes of their own, with the same vector files and verdicts | `make test` |
-| size of the RTL | 7,000 to 9,500 lines, a guide only | 9,899 lines of SystemVerilog in `rtl/` outside `rtl/track`, above the guide, mostly because the six instances of `vy_rrc_job` in `vy_rrc` each list their 25 ports, and 2,544 in the tracker's `rtl/track` | none |
+| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | 21.8 minutes (1,305 s) of wall time and 121.6 minutes of CPU time (116.3 user, 5.3 system) on 8 cores, with a layout in detailed routing beside it. No 2-core run has been tried | `.ci/run` |
+| lint, elab and test alone | about ten minutes | lint and elab not measured alone. The four test suites ran side by side on coverage builds in the `.ci/run` above, the longest, the top-level cases, in 553 s. `make test COVERAGE=1 JOBS=2` from an empty compiler cache took 18.1 minutes and 2,718 s of CPU time (2,663 s user, 54 s system) with the model scripts forked from one warm process, at a load of 5 to 13, against 38.0 minutes and 3,812 s (3,720 s user, 92 s system) with one process per script, at a load of about 20, both with 623 of 623 passing and the same coverage. Run back to back at the same load, the 115 generators and 87 job-flow checks took 253 s of CPU time forked and 1,036 s as processes of their own, with the same vector files and verdicts | `make test` |
+| size of the RTL | 7,000 to 9,500 lines, a guide only | 9,902 lines of SystemVerilog in `rtl/` outside `rtl/track`, above the guide, mostly because the six instances of `vy_rrc_job` in `vy_rrc` each list their 25 ports, and 2,544 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 14,127 to 14,613 in the lanes (8,409 to 8,853 without the selector), and 14,567 for `vy_ecn` synthesized alone as its layout unit | `make synth` |
 | cells of the whole design | 0.7 to 1 million | 1,337,811 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 21 minutes and 5.3 GiB beside two layouts | `make synth` |
 | macros | about 280 register files and 32 RAMs | 305 `fakeregfile_128x64` (177 in the top, 4 in each lane) and 32 `fakeram_256x64` | `make synth` |
@@ -199,7 +199,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 22,016 cells and 14 macros on a 16,758 um2 die at 42 % utilization, 0 unrouted nets, 0 router DRC violations, 714 hold buffers, setup +98.2 ps (WC) and +261.9 ps (BC), hold +63.3 ps (WC) and +20.3 ps (BC), recovery of `rst_ni` +1,050.1 and +1,056.1 ps, removal +108.4 and +158.3 ps, clock tree 286.4 to 353.1 ps at WC, 31 minutes, 8.7 GiB | `make pnr PNR_UNITS=vy_sched` |
 | `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | pass: 43,754 cells on 16,900 um2 at 41 % utilization, 0 unrouted nets, 0 router DRC violations, 12,190 hold buffers at the flops fed from its ports, setup +126.7 ps (WC) and +265.8 ps (BC), hold +72.8 ps (WC) and +29.5 ps (BC), recovery of `rst_ni` +1,089.4 and +1,082.8 ps, removal +121.7 and +157.4 ps, clock tree 321.3 to 369.3 ps at WC, 73 minutes of flow steps and 13.7 GiB. Its detailed routing was killed once at 13.8 GiB, when the machine ran out of memory beside another layout, and the run went on from its global routing. The 49 minutes of the killed routing are not in that time. Two earlier runs were stopped in detailed routing | `make pnr PNR_UNITS=vy_mem_pipe` |
 | `vy_rotate_write` (`vy_rotate` at `Width` 112, `Reverse` 1, the write rotator) on a 120 um square die | routed, no DRC, no negative slack at WC and BC | missed setup at WC by 15.1 ps in its first layout, from `en_i` to the coarse-shift flops: 27,396 cells on 14,400 um2 at 30 % utilization, 0 unrouted nets, 0 router DRC violations, 4,383 hold buffers, setup -15.1 ps (WC) and +101.1 ps (BC), hold +70.6 ps (WC) and +28.3 ps (BC), recovery of `rst_ni` +1,159.3 and +1,109.2 ps, removal +111.8 and +167.2 ps, clock tree 275.7 to 327.5 ps at WC, 49 minutes, 10.6 GiB. `en_i` is the last of six units behind the abort request, at 83 % | `make pnr PNR_UNITS=vy_rotate_write` |
-| `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | not run under the unit budgets of `syn/constraint.sdc`, because the layout slots went to the units above. It has never been laid out to the end | `make pnr PNR_UNITS=vy_rotate` |
+| `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | pass on its first layout: 62,970 cells on 25,600 um2 at 30 % utilization, 0 unrouted nets, 0 router DRC violations, 27,134 hold buffers at the flops fed from its ports, setup +340.9 ps (WC) and +623.6 ps (BC), hold +95.5 ps (WC) and +52.6 ps (BC), recovery of `rst_ni` +1,165.8 and +1,113.7 ps, removal +102.5 and +161.0 ps, clock tree 353.3 to 401.4 ps at WC, 117 minutes of flow steps (52 of detailed routing on 6 threads), 19.7 GiB, so it must be laid out with nothing else beside it on this machine | `make pnr PNR_UNITS=vy_rotate` |
 | `vy_synd_out` placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 1,794 cells on 1,024 um2, 0 unrouted nets, 0 router DRC violations, 44 hold buffers, setup +212.9 ps (WC) and +328.4 ps (BC), hold +58.5 ps (WC) and +8.4 ps (BC), recovery of `rst_ni` +1,081.9 and +1,059.2 ps, removal +168.8 and +214.7 ps, clock tree 118.7 to 129.9 ps at WC, 4 minutes, 1.7 GiB. The first attempt, with the stock hold repair, missed hold at BC by 8.0 ps at `pkt_done_o` | `make pnr PNR_UNITS=vy_synd_out` |
 | `vy_synd_dec` placed and routed alone at 35 % utilization | routed, no DRC, no negative slack at WC and BC | pass: 9,148 cells and 8 macros on 9,355 um2, 0 unrouted nets, 0 router DRC violations, 508 hold buffers, setup +85.4 ps (WC) and +206.9 ps (BC), hold +42.1 ps (WC) and +11.9 ps (BC), recovery of `rst_ni` +1,020.7 and +1,044.8 ps, removal +107.5 and +166.7 ps, clock tree 165.1 to 256.9 ps at WC, 18 minutes, 5.0 GiB, with `end_valid_i` at the 60 % of the rest of the end decision | `make pnr PNR_UNITS=vy_synd_dec` |
 | `vy_synd_acc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 24,640 cells on a 6,625 um2 die at 56 % utilization, 0 unrouted nets, 0 router DRC violations, 9 hold buffers, setup +606.1 ps (WC) and +785.7 ps (BC), hold +69.7 ps (WC) and +6.9 ps (BC), recovery of `rst_ni` +764.3 and +888.2 ps, removal +157.5 and +189.6 ps, clock tree 209.4 to 243.2 ps at WC, 42 minutes, 7.4 GiB | `make pnr PNR_UNITS=vy_synd_acc` |
@@ -279,7 +279,7 @@ decoder's. The tracker's cases are in `dv/tests/cases/track`.
 | closed tracking loop in RTL | every read on the offsets of its own lookup | `closed_loop_drift`: 1,152 soft and hard reads of four blocks over 36 retention steps of the drifting channel, the soft reads at step 2 and step 1 in turn, each on the strobes of a lookup answered by the RTL and checked against the model, offsets moved from 0 to between -13 and -29 | `make test` |
 | tracker model's own tests | all pass | 146, in the model suite | `make test` |
 | reset in mid-traffic, a short first reset, and an access on every port in the first cycle after reset and after the sweep | pass | pass (`reset_traffic`, `reset_short`, `sweep_valley`) | `make test` |
-| line and branch coverage of `rtl/track` | 90 % each | lines 95.8 %, branches 92.8 % | `make coverage` |
+| line and branch coverage of `rtl/track` | 90 % each | lines 95.8 %, branches 92.8 % (95.9 % and 93.0 % with the shared units it uses) | `make coverage` |
 | formal proofs | pass | no lost update through the forwarding of `vy_track_pipe` (4 blocks, k-induction at depth 10), lookup responses in order with none lost or duplicated under any back-pressure, alarm queue without loss or duplicate short of its overflow | `make formal` |
 | deliberate test mutants of the tracker killed | 30, half in control logic | 30 of 30 (15 control, 15 datapath) | `make mutants` |
 | distance of the tracked offset from the error-minimizing offset, from the fourth soft read on, SNR 13 dB and 22 dB | at most 4 units | 13 dB: 4 (lower), 4 (middle), 3 (upper); 22 dB: 0, 0, 5 | `make track-quality` |
@@ -533,18 +533,16 @@ the fitted valley that replaced it (see the known issues).
   after the mark, as the Interface document says, but no port shows that cycle, because the
   next read can only complete after the conversion has read the strobe-count memory.
   Only the case of a page that waits for the core is checked (`race_abort_queued`).
-- `.ci/run` is above its wall-time target on the shared machine (34.8 minutes), and
-  its 144.8 minutes of CPU time are within 4 % of the limit that lets 2 cores finish
-  in 120 minutes, so the next cases or proofs must come with savings elsewhere (see
-  its row in the measured results). The seven cases from `race_queue_timer` to
-  `same_end_abort_queued` came after that run and add about 76 s of CPU on the test
-  build, and more on the coverage build. No 2-core run has been tried. The four test
-  suites on coverage builds take about a third of the run. Building the lanes and
-  `vy_sel6of16` as separate Verilator blocks was measured and rejected, because it made
-  a build of `tb_top` cost 444 s of CPU against 236 s. A mutant probe that adds a
-  register still misses the compiler cache on most files. The suite time-outs (900 s
-  for a check-node build, 1,200 s for the model suite) were reached on this machine
-  under a load of 20 to 40 from other runs.
+- `.ci/run` takes 121.6 minutes of CPU time, 19 % under the limit that lets 2 cores
+  finish in 120 minutes, but no 2-core run has been tried. The model scripts of the
+  top-level runner and the mutant runner fork from one warm Python process, which
+  holds the thread pools of NumPy and its compiled kernels at the fork; no run has
+  hung, but nothing proves it cannot. Building the lanes and `vy_sel6of16` as separate
+  Verilator blocks was measured and rejected, because it made a build of `tb_top` cost
+  444 s of CPU against 236 s. A mutant probe that adds a register still misses the
+  compiler cache on most files. The suite time-outs (900 s for a check-node build,
+  1,200 s for the model suite) were reached on this machine under a load of 20 to 40
+  from other runs.
 - The reset check of the top netlist replaces the 16 + 16 lane netlists by stand-ins
   that drive X on every output, because the whole netlist would need about 17 GB in
   Icarus. A pass holds for the full netlist, because a stand-in is never more known
