@@ -198,7 +198,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 4,673 cells and 11 macros on an 11,893 um2 die at 37 % utilization, 0 unrouted nets, 0 router DRC violations, 1,084 hold buffers, setup +157.3 ps (WC) and +240.2 ps (BC), hold +48.9 ps (WC) and +47.5 ps (BC), clock tree 200.7 to 207.7 ps at WC, 17 minutes, 4.3 GiB. It has no flop with an asynchronous clear, so no recovery or removal check. The macro data pins fed straight from the inputs need chains of hold buffers, so its repairs may insert more than the stock fifth of the instances (`syn/hold_buffers.tcl`). The first attempt stopped at clock tree synthesis, where the repair reached that limit with 720 buffers and -99.8 ps left | `make pnr PNR_UNITS=vy_mem_bank` |
 | `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 22,016 cells and 14 macros on a 16,758 um2 die at 42 % utilization, 0 unrouted nets, 0 router DRC violations, 714 hold buffers, setup +98.2 ps (WC) and +261.9 ps (BC), hold +63.3 ps (WC) and +20.3 ps (BC), recovery of `rst_ni` +1,050.1 and +1,056.1 ps, removal +108.4 and +158.3 ps, clock tree 286.4 to 353.1 ps at WC, 31 minutes, 8.7 GiB | `make pnr PNR_UNITS=vy_sched` |
 | `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | pass: 43,754 cells on 16,900 um2 at 41 % utilization, 0 unrouted nets, 0 router DRC violations, 12,190 hold buffers at the flops fed from its ports, setup +126.7 ps (WC) and +265.8 ps (BC), hold +72.8 ps (WC) and +29.5 ps (BC), recovery of `rst_ni` +1,089.4 and +1,082.8 ps, removal +121.7 and +157.4 ps, clock tree 321.3 to 369.3 ps at WC, 73 minutes of flow steps and 13.7 GiB. Its detailed routing was killed once at 13.8 GiB, when the machine ran out of memory beside another layout, and the run went on from its global routing. The 49 minutes of the killed routing are not in that time. Two earlier runs were stopped in detailed routing | `make pnr PNR_UNITS=vy_mem_pipe` |
-| `vy_rotate_write` (`vy_rotate` at `Width` 112, `Reverse` 1, the write rotator) on a 120 um square die | routed, no DRC, no negative slack at WC and BC | missed setup at WC by 15.1 ps in its first layout, from `en_i` to the coarse-shift flops: 27,396 cells on 14,400 um2 at 30 % utilization, 0 unrouted nets, 0 router DRC violations, 4,383 hold buffers, setup -15.1 ps (WC) and +101.1 ps (BC), hold +70.6 ps (WC) and +28.3 ps (BC), recovery of `rst_ni` +1,159.3 and +1,109.2 ps, removal +111.8 and +167.2 ps, clock tree 275.7 to 327.5 ps at WC, 49 minutes, 10.6 GiB. `en_i` is the last of six units behind the abort request, at 83 % | `make pnr PNR_UNITS=vy_rotate_write` |
+| `vy_rotate_write` (`vy_rotate` at `Width` 112, `Reverse` 1, the write rotator) on a 120 um square die | routed, no DRC, no negative slack at WC and BC | pass on the second attempt, after the coarse stage stopped taking the enable: 34,397 cells on 14,400 um2 at 33 % utilization, 0 unrouted nets, 0 router DRC violations, 10,478 hold buffers, setup +245.7 ps (WC) and +269.5 ps (BC), hold +71.0 ps (WC) and +26.3 ps (BC), recovery of `rst_ni` +1,172.6 and +1,115.1 ps, removal +95.2 and +159.5 ps, clock tree 283.8 to 323.3 ps at WC, 95 minutes of flow steps, 11.0 GiB. Its detailed routing was killed once after 83 minutes, when the machine ran out of memory beside another layout, and the run went on from its global routing; those 83 minutes are not in that time. The first attempt missed setup at WC by 15.1 ps from `en_i`, the last of six units behind the abort request, to the select of every coarse-stage flop | `make pnr PNR_UNITS=vy_rotate_write` |
 | `vy_rotate` (the read rotator, `Width` 166) on a 160 um square die | routed, no DRC, no negative slack at WC and BC | pass on its first layout: 62,970 cells on 25,600 um2 at 30 % utilization, 0 unrouted nets, 0 router DRC violations, 27,134 hold buffers at the flops fed from its ports, setup +340.9 ps (WC) and +623.6 ps (BC), hold +95.5 ps (WC) and +52.6 ps (BC), recovery of `rst_ni` +1,165.8 and +1,113.7 ps, removal +102.5 and +161.0 ps, clock tree 353.3 to 401.4 ps at WC, 117 minutes of flow steps (52 of detailed routing on 6 threads), 19.7 GiB, so it must be laid out with nothing else beside it on this machine | `make pnr PNR_UNITS=vy_rotate` |
 | `vy_synd_out` placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 1,794 cells on 1,024 um2, 0 unrouted nets, 0 router DRC violations, 44 hold buffers, setup +212.9 ps (WC) and +328.4 ps (BC), hold +58.5 ps (WC) and +8.4 ps (BC), recovery of `rst_ni` +1,081.9 and +1,059.2 ps, removal +168.8 and +214.7 ps, clock tree 118.7 to 129.9 ps at WC, 4 minutes, 1.7 GiB. The first attempt, with the stock hold repair, missed hold at BC by 8.0 ps at `pkt_done_o` | `make pnr PNR_UNITS=vy_synd_out` |
 | `vy_synd_dec` placed and routed alone at 35 % utilization | routed, no DRC, no negative slack at WC and BC | pass: 9,148 cells and 8 macros on 9,355 um2, 0 unrouted nets, 0 router DRC violations, 508 hold buffers, setup +85.4 ps (WC) and +206.9 ps (BC), hold +42.1 ps (WC) and +11.9 ps (BC), recovery of `rst_ni` +1,020.7 and +1,044.8 ps, removal +107.5 and +166.7 ps, clock tree 165.1 to 256.9 ps at WC, 18 minutes, 5.0 GiB, with `end_valid_i` at the 60 % of the rest of the end decision | `make pnr PNR_UNITS=vy_synd_dec` |
@@ -206,7 +206,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | `vy_synd_prod` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt, with a hold margin of 40 ps: 23,593 cells on a 5,285 um2 die at 56 % utilization, 0 unrouted nets, 0 router DRC violations, 2,939 hold buffers, setup +293.0 ps (WC) and +463.9 ps (BC), hold +76.8 ps (WC) and +13.5 ps (BC), recovery of `rst_ni` +1,174.5 and +1,107.8 ps, removal +97.2 and +168.6 ps, clock tree 185.4 to 212.8 ps at WC, 48 minutes, 6.6 GiB. The first attempt, with the margin of 20 ps, missed hold at BC by 2.1 ps between two flops of its hold register | `make pnr PNR_UNITS=vy_synd_prod` |
 | `vy_vnp_seq` (the delay lines of `vy_vnp` and its lane controls) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 3,481 cells on a 1,006 um2 die, 0 unrouted nets, 0 router DRC violations, 192 hold buffers, setup +135.2 ps (WC) and +189.3 ps (BC), hold +40.6 ps (WC) and +10.8 ps (BC), recovery of `rst_ni` +1,113.6 and +1,072.3 ps, removal +144.1 and +207.7 ps, clock tree 130.5 to 146.9 ps at WC, 5 minutes, 2.0 GiB. The first attempt, with the stock hold repair, missed hold at BC by 11.5 ps at a flop output | `make pnr PNR_UNITS=vy_vnp_seq` |
 | `vy_cnp_seq` (the sequencer of `vy_cnp` and its lane controls) placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 2,656 cells on 1,024 um2, 0 unrouted nets, 0 router DRC violations, 71 hold buffers, setup +37.9 ps (WC) and +308.6 ps (BC), hold +57.1 ps (WC) and +5.5 ps (BC), recovery of `rst_ni` +925.9 and +983.1 ps, removal +168.8 and +212.1 ps, clock tree 118.4 to 130.8 ps at WC, 5 minutes, 1.9 GiB. The first attempt missed setup at WC by 73.5 ps from `v2c_valid_i` to the exit coefficient, with the net split 67/33, and hold at BC by 16.0 ps. The split is now 60/40 | `make pnr PNR_UNITS=vy_cnp_seq` |
-| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed. Under the unit budgets of `syn/constraint.sdc`, `vy_synd_out`, `vy_cnp_seq`, `vy_vnp_seq`, `vy_ecn`, `vy_vnp_lane`, `vy_sel6of16`, `vy_synd_dec`, `vy_synd_acc`, `vy_synd_prod`, `vy_sched`, `vy_mem_bank`, `vy_mem_pipe` and `vy_regs` route clean with no negative slack at WC and BC. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC by 3.9 and 3.1 ps after two attempts each. `vy_rrc` missed setup at WC by 319.9 ps in two attempts on earlier RTL, and the layout of its current RTL was stopped in detailed routing. `vy_rotate_write` missed setup at WC by 15.1 ps in its one attempt. Not laid out to the end under these budgets: `vy_rotate` and `vy_ingest_llr` | `make pnr` |
+| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed. Under the unit budgets of `syn/constraint.sdc`, 16 of the 19 units route clean with no negative slack at WC and BC: `vy_synd_out`, `vy_cnp_seq`, `vy_vnp_seq`, `vy_ecn`, `vy_vnp_lane`, `vy_sel6of16`, `vy_ingest_llr`, `vy_synd_dec`, `vy_synd_acc`, `vy_synd_prod`, `vy_sched`, `vy_mem_bank`, `vy_mem_pipe`, `vy_rotate`, `vy_rotate_write` and `vy_regs`. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC by 3.9 and 3.1 ps after two attempts each. `vy_rrc` missed setup at WC by 319.9 ps at best in two attempts on earlier RTL, and the layout of its current RTL reached global routing only | `make pnr` |
 
 The design is larger than planned. The whole design was synthesized on its final
 RTL, and on that netlist the smoke case, a step-2 read on the default profile and soft
@@ -308,22 +308,19 @@ the fitted valley that replaced it (see the known issues).
 - The write mask of `fakeregfile_128x64` is driven active high, as the simulation
   model reads it. Neither the LEF nor the Liberty file of the platform states its
   polarity.
-- Place and route misses for part of the design. The units past the 40,000 cells a
+- Place and route misses for part of the design, after two attempts at each unit that
+  missed. The units past the 40,000 cells a
   layout takes in the memory of this machine are laid out by their submodules:
   `vy_cnp` by `vy_ecn`, `vy_cnp_lane_pipe` and its sequencer `vy_cnp_seq`, `vy_vnp` by
   its lane and its sequencer `vy_vnp_seq`, `vy_ingest` by its lane selector and its two
   submodules, `vy_mem` by one bank, `vy_mem_pipe` and its two rotators, and `vy_synd`
   by its four submodules, so every cell of the design belongs to some layout unit.
-  Under the unit budgets of `syn/constraint.sdc` `vy_synd_out`, `vy_cnp_seq`,
-  `vy_vnp_seq`, `vy_ecn`, `vy_vnp_lane`, `vy_sel6of16`, `vy_synd_dec`, `vy_synd_acc`,
-  `vy_synd_prod`, `vy_sched`, `vy_mem_bank`, `vy_mem_pipe` and `vy_regs` route clean
-  with no negative slack. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC by
+  Under the unit budgets of `syn/constraint.sdc` 16 of the 19 units route clean with
+  no negative slack. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC by
   3.9 and 3.1 ps after two attempts each, at outputs launched straight from a flop on
   a tree shorter than the port clock's 155 ps, and `vy_rrc` missed setup at WC by
-  319.9 ps in two attempts on earlier RTL (below). `vy_rotate_write` missed setup at WC
-  by 15.1 ps from `en_i`, the end of the abort chain, in its one attempt. `vy_rotate`
-  and `vy_ingest_llr` were not laid out to the end under these budgets, for want of
-  layout time and memory, and `vy_rotate` has never been laid out to the end.
+  319.9 ps in two attempts on earlier RTL (below). The read rotator `vy_rotate` passes,
+  but its layout takes 19.7 GiB, so on this machine it must run alone.
 - The port budgets of the layout units in `syn/constraint.sdc` rest on things that
   only a layout of the whole decoder would check, and none has been run. They leave
   nothing for the wires between units at the top. The ports of a unit that are ports
