@@ -646,11 +646,13 @@ module vy_rrc
   logic abandon_rsp;
   logic abandon_expire;
 
-  // A loading read marked up to this cycle is left to the discard that the mark starts,
-  // so neither its error response nor its expiry abandons it
+  // An error response counts as late when the outstanding request's own read is
+  // complete, also once its job has ended. A loading read marked up to this cycle is
+  // left to the discard that the mark starts, so neither its error response nor its
+  // expiry abandons it.
   always_comb begin
     rsp_done       = out_done_q[rd_rsp_i.tag] || rsp_read_done;
-    rsp_late       = rsp_err && out_cur_q[rd_rsp_i.tag] && rsp_done;
+    rsp_late       = rsp_err && rsp_done;
     abandon_rsp    = rsp_loading && rsp_err && out_cur_q[rd_rsp_i.tag] && !rsp_done && !rsp_mark;
     abandon_expire = plain_loading && expire_valid && !expire_abort_hit;
     timeout_o      = abandon_rsp || abandon_expire;
