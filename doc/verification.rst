@@ -538,6 +538,22 @@ case                        purpose
                             1's discard, and a ``CNT_TIMEOUT`` read accepted in X sees
                             it. With the mark in X, tag 1 takes the turn and tag 9
                             expires in X + 1, again with tag 1's discard
+``race_late_incomplete``    error responses after a job has ended with its step-1 read
+                            incomplete: 1, 10 and 60 cycles after a ``READ_TIMEOUT``
+                            expiry while the last page loads, 1 and 10 cycles after a
+                            ``WAIT_LIMIT`` expiry while the job waits, after the whole
+                            read has come late and been dropped, and 1, 2 and 10
+                            cycles after TLAST of a 40-beat page ended the job
+                            INPUT_ERROR, 2 cycles after a page of another tag did.
+                            Neither ``CNT_RSP_LATE`` nor ``CNT_RSP_DROP`` moves, and a
+                            new job on five of the tags has its request presented in
+                            Y + 3
+``race_late_abort``         the same after an abort: 1, 2 and 10 cycles after the
+                            discard of a loading step-1 read marked at beat 40 of its
+                            first page, later with strobes 1 and 2 dropped before the
+                            response, and 1, 2 and 10 cycles after the mark of a job
+                            that waits for its read. Neither counter moves, and the
+                            tag's next request is presented in Y + 3
 ``same_end_abort_decode``   a decode of tag 12 stopped at Y_1 by an abort, an error
                             response of the waiting tag 3 in Y_1 and TLAST of a
                             40-beat step-0 page of tag 25 taken in Y_1: ABORTED,
@@ -584,6 +600,13 @@ lines of the script catch the moved response, page, timer limit or request port 
 the first four, ``race_abort_turn`` fails on its ``CNT_TIMEOUT`` read and in the
 checker's ``mark_aims`` and ``same_end``, and the two ``same_end_abort_*`` cases fail
 in the checker's ``same_end`` and on the order of their status beats.
+
+An error response that ends its job READ_ERROR is counted in neither ``CNT_RSP_LATE``
+nor ``CNT_RSP_DROP``, which ``jobs_read`` reads back for a job without a page and for
+a loading step-2 read. ``race_late_incomplete`` and ``race_late_abort`` cover the
+responses that come after the job has ended. Both pass on the current RTL and
+simulate in 6 to 10 s, and each fails on its counter reads when one of its responses
+is expected in either counter.
 
 ``all_tags`` does not hold all 32 jobs live at once, because the channel model serves
 a requested read within a few cycles, but ``flow_grosbeak`` does (see below).
@@ -1106,7 +1129,7 @@ follows them as the Interface document gives them:
   reset before the expiry removes it, and an abort of such a job fails the check
   because the model does not follow it (``race_counter``, ``race_counter_wait``).
 
-All 67 script cases are checked this way, ``flow_kestrel``, ``flow_dipper`` and every
+All 69 script cases are checked this way, ``flow_kestrel``, ``flow_dipper`` and every
 ``jobs_*``, ``race_*`` and ``same_end_abort_*`` case. ``race_axil`` and
 ``race_commit_read`` have no job and no page, so there the checker judges the register
 accesses alone: the response cycles, the held entry writes, the register and table

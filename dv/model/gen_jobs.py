@@ -4061,6 +4061,193 @@ def race_page_early(s):
     s.live_jobs(0)
 
 
+# Error responses after the end of a job whose read is incomplete. Each one closes the
+# outstanding request and is counted in neither CNT_RSP_LATE nor CNT_RSP_DROP, because
+# the read never completed.
+
+def timeout_load_response(s, name, tag, limit, late):
+    """READ_TIMEOUT expires at X while the last page of the step-1 read loads, and an
+    error response comes late cycles after X. The rest of the page is drained from X
+    up to about X + 42."""
+    w = s.bad(1)
+    read = s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
+    s.decoded(read, 1)
+    y = s.decode_end(1)
+    request = s.request(tag, 1, name=f"{name}.req")
+    s.add("CYCLE", request, read, y + REQ_PRESENTED)
+    expiry = y + limit + EXPIRY
+    s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1, strobes=[0, 1])
+    s.add("AT", read, expiry - LOAD_LEAD)
+    last = s.send_read(f"{name}2", w, tag=tag, step=1, last_step=1, strobes=[2], lead=("&",))
+    s.add("AT", read, expiry + late)
+    s.response(tag, error=1, name=f"{name}.rsp")
+    s.add("JOIN")
+    s.add("CYCLE", f"{last}.first", read, expiry - LOAD_LEAD)
+    s.add("CYCLE", "rsp", read, expiry + late)
+    job = len(s.plan) - 1
+
+    # The expiry measured from itself checks only that the read loads then
+    s.event_aims.append(dict(job=job, step=1, event="expiry", base="expiry", delta=0, loading=True))
+    s.event_aims.append(dict(job=job, step=1, event="response", base="expiry", delta=late, end=0))
+    s.expect(tag, TIMEOUT, step=1)
+    s.counters["timeout"] += 1
+    s.packets_seen(limit=400)
+
+
+def timeout_wait_response(s, name, tag, limit, late):
+    """WAIT_LIMIT ends a job that waits for its step-1 read, and an error response comes
+    late cycles after the expiry."""
+    timer_race(s, name, tag, error=1, limit=limit, late=late)
+    s.event_aims.append(dict(job=len(s.plan) - 1, step=1, event="response", base="expiry",
+                             delta=late, loading=False, end=0))
+    s.expect(tag, TIMEOUT, step=1)
+    s.counters["timeout"] += 1
+    s.packets_seen(limit=400)
+
+
+def timeout_lost_read(s, name, tag):
+    """WAIT_LIMIT ends a job that waits for its step-1 read. The whole read comes after
+    that, and every page is dropped, so the error response that follows still finds an
+    incomplete read."""
+    w = s.bad(1)
+    s.failed_step0(f"{name}0", w, tag=tag)
+    s.expect(tag, TIMEOUT, step=1)
+    s.counters["timeout"] += 1
+    s.packets_seen(limit=400)
+    s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1)
+    s.counters["page_drop"] += 3
+    s.add("WAIT", 10)
+    s.response(tag, error=1, name=f"{name}.rsp")
+
+
+def next_request(s, name, tag):
+    """A new job on the tag fails step 0, and its request is presented three cycles
+    after the end decision, which shows that the tag's previous request was closed."""
+    read = s.send_read(f"{name}0", s.bad(1), tag=tag, step=0, last_step=1)
+    s.decoded(read, 1)
+    s.add("CYCLE", s.request(tag, 1, name=f"{name}.req"), read, s.decode_end(1) + REQ_PRESENTED)
+    s.write(REG["REG_ABORT"], field("ABORT_TAG", tag))
+    s.expect(tag, ABORTED, step=1)
+    s.packets_seen(limit=400)
+    s.response(tag)
+
+
+def race_late_incomplete(s):
+    """Error responses that come after a job has ended TIMEOUT or INPUT_ERROR with its
+    step-1 read incomplete: READ_TIMEOUT while the read loads, WAIT_LIMIT while the job
+    waits, WAIT_LIMIT followed by the whole read, a short page and a page of another
+    read. Neither response counter moves, and the tag's next request is not held back."""
+    s.begin(epoch=14, iter_max=[1, 1, 10])
+    limit = 300
+
+    s.write(REG["REG_READ_TIMEOUT"], limit)
+    for name, tag, late in (("a", 1, 1), ("b", 2, 10), ("c", 3, 60)):
+        s.timeline_reset()
+        timeout_load_response(s, name, tag, limit, late)
+        s.check_counters()
+    s.write(REG["REG_READ_TIMEOUT"], 0)
+
+    s.write(REG["REG_WAIT_LIMIT"], limit)
+    for name, tag, late in (("d", 4, 1), ("e", 5, 10)):
+        s.timeline_reset()
+        timeout_wait_response(s, name, tag, limit, late)
+        s.check_counters()
+    s.timeline_reset()
+    timeout_lost_read(s, "f", tag=6)
+    s.check_counters()
+    s.write(REG["REG_WAIT_LIMIT"], 0)
+
+    for name, tag, delay in (("g", 7, 1), ("h", 8, 2), ("i", 9, 10)):
+        s.timeline_reset()
+        input_error_response(s, name, tag, delay)
+        s.event_aims.append(dict(job=len(s.plan) - 1, step=1, event="response", base="input_error",
+                                 delta=delay, end=0))
+        s.check_counters()
+    s.timeline_reset()
+    intrusion_response(s, "j", tag=10, other=11, delay=2)
+    s.check_counters()
+
+    for name, tag in (("k", 1), ("l", 4), ("m", 6), ("n", 7), ("o", 10)):
+        s.timeline_reset()
+        next_request(s, name, tag)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
+def discard_response(s, name, tag, late, pages=False):
+    """An abort marks the job in M while the first page of its step-1 read loads, the
+    read is discarded in M + 1, and an error response comes late cycles after the
+    discard. With pages, strobes 1 and 2 of the read come between the discard and the
+    response and are dropped."""
+    w = s.bad(1)
+    s.failed_step0(f"{name}0", w, tag=tag)
+    mark = s.label(f"{name}.mark")
+    s.add("MARK", mark)
+    s.add(*delayed(PAGE_LEAD), "PAGE", s.label(f"{name}1"), f"{header(tag, 1, 0, epoch=s.epoch):05x}",
+          s.page(s.strobes(w, 1)[0][0]), BEATS)
+    at = PAGE_LEAD + MARK_BEAT + TAKE
+    if not pages:
+        s.add(*delayed(at + 1 + late), "RSP", s.label(f"{name}.rsp"), tag, 1, s.epoch)
+    abort_aimed(s, mark, at, tag)
+    s.add("JOIN")
+    s.add("CYCLE", f"{name}1.first", mark, PAGE_LEAD)
+    if pages:
+        s.send_read(f"{name}2", w, tag=tag, step=1, last_step=1, strobes=[1, 2])
+        s.counters["page_drop"] += 2
+        s.add("AT", mark, at + 1 + late)
+        s.response(tag, error=1, name=f"{name}.rsp")
+    s.add("CYCLE", "rsp", mark, at + 1 + late)
+    s.event_aims.append(dict(job=len(s.plan) - 1, step=1, event="response", base="mark",
+                             delta=1 + late, end=1))
+    s.expect(tag, ABORTED, step=1)
+    s.packets_seen(limit=400)
+
+
+def waiting_abort_response(s, name, tag, late):
+    """An abort ends the job in its mark cycle M while it waits for its step-1 read, and
+    an error response comes late cycles after M."""
+    w = s.bad(1)
+    s.failed_step0(f"{name}0", w, tag=tag)
+    mark = s.label(f"{name}.mark")
+    s.add("MARK", mark)
+    s.add(*delayed(PAGE_LEAD + late), "RSP", s.label(f"{name}.rsp"), tag, 1, s.epoch)
+    abort_aimed(s, mark, PAGE_LEAD, tag)
+    s.add("JOIN")
+    s.add("CYCLE", "rsp", mark, PAGE_LEAD + late)
+    s.event_aims.append(dict(job=len(s.plan) - 1, step=1, event="response", base="mark",
+                             delta=late, loading=False, end=0))
+    s.expect(tag, ABORTED, step=1)
+    s.packets_seen(limit=400)
+
+
+def race_late_abort(s):
+    """Error responses that come after an abort has ended the job with its step-1 read
+    incomplete: 1, 2 and 10 cycles after the discard of a loading read, 150 cycles
+    after it with the rest of the read dropped in between, and 1, 2 and 10 cycles after
+    the mark of a job that waits. Neither response counter moves, and the tag's next
+    request is not held back."""
+    s.begin(epoch=2, iter_max=[1, 1, 10])
+    for name, tag, late in (("a", 1, 1), ("b", 2, 2), ("c", 3, 10)):
+        s.timeline_reset()
+        discard_response(s, name, tag, late)
+        s.check_counters()
+    s.timeline_reset()
+    discard_response(s, "d", tag=4, late=150 + 2 * BEATS, pages=True)
+    s.check_counters()
+
+    for name, tag, late in (("e", 5, 1), ("f", 6, 2), ("g", 7, 10)):
+        s.timeline_reset()
+        waiting_abort_response(s, name, tag, late)
+        s.check_counters()
+
+    for name, tag in (("h", 1), ("i", 3), ("j", 4), ("k", 5), ("l", 7)):
+        s.timeline_reset()
+        next_request(s, name, tag)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
 SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs_timer, jobs_input,
                                      jobs_profile, jobs_reset, jobs_request_order,
                                      jobs_request_age, race_axil, race_profile,
@@ -4086,7 +4273,8 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      race_page_request, race_queue_timer,
                                      race_queue_cancel, race_rsp_good, race_page_early,
                                      race_abort_turn, same_end_abort_decode,
-                                     same_end_abort_queued)}
+                                     same_end_abort_queued,
+                                     race_late_incomplete, race_late_abort)}
 
 
 def main():
