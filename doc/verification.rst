@@ -548,7 +548,7 @@ case                        purpose
                             Neither ``CNT_RSP_LATE`` nor ``CNT_RSP_DROP`` moves, and a
                             new job on five of the tags has its request presented in
                             Y + 3
-``race_late_abort``         the same after an abort: 1, 2 and 10 cycles after the
+``race_late_unread``        the same after an abort: 1, 2 and 10 cycles after the
                             discard of a loading step-1 read marked at beat 40 of its
                             first page, later with strobes 1 and 2 dropped before the
                             response, and 1, 2 and 10 cycles after the mark of a job
@@ -603,7 +603,7 @@ in the checker's ``same_end`` and on the order of their status beats.
 
 An error response that ends its job READ_ERROR is counted in neither ``CNT_RSP_LATE``
 nor ``CNT_RSP_DROP``, which ``jobs_read`` reads back for a job without a page and for
-a loading step-2 read. ``race_late_incomplete`` and ``race_late_abort`` cover the
+a loading step-2 read. ``race_late_incomplete`` and ``race_late_unread`` cover the
 responses that come after the job has ended. Both pass on the current RTL and
 simulate in 6 to 10 s, and each fails on its counter reads when one of its responses
 is expected in either counter.

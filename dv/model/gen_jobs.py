@@ -4221,7 +4221,7 @@ def waiting_abort_response(s, name, tag, late):
     s.packets_seen(limit=400)
 
 
-def race_late_abort(s):
+def race_late_unread(s):
     """Error responses that come after an abort has ended the job with its step-1 read
     incomplete: 1, 2 and 10 cycles after the discard of a loading read, 150 cycles
     after it with the rest of the read dropped in between, and 1, 2 and 10 cycles after
@@ -4274,7 +4274,7 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      race_queue_cancel, race_rsp_good, race_page_early,
                                      race_abort_turn, same_end_abort_decode,
                                      same_end_abort_queued,
-                                     race_late_incomplete, race_late_abort)}
+                                     race_late_incomplete, race_late_unread)}
 
 
 def main():
