@@ -352,6 +352,16 @@ case                        purpose
                             counted in ``CNT_RSP_LATE`` and the job decodes
 ``race_error_complete``     an error response in the cycle in which the read completes:
                             counted in ``CNT_RSP_LATE``, and the job decodes
+``race_late_abort``         an abort mark in M = T + 5 for the cycle T in which the block
+                            takes the last beat of a step-1 read, and an error response
+                            in M, M + 1, M + 2 or M + 3: the complete read is discarded
+                            and the job ends ABORTED in M + 1, and ``CNT_RSP_LATE``
+                            counts every response, because the request stays
+                            outstanding after its job has ended
+``race_late_decode``        an error response 20 cycles after the status handshake of a
+                            job that its step-1 decode ended FAIL, the first response of
+                            the request: counted in ``CNT_RSP_LATE`` and not in
+                            ``CNT_RSP_DROP``
 ``race_wait_create``        ``WAIT_LIMIT`` of 70 and 69 on a step-0 page taken in 72
                             consecutive cycles: the first read wins in the cycle of the
                             expiry, the second ends TIMEOUT and its last beat is drained
@@ -1106,7 +1116,7 @@ follows them as the Interface document gives them:
   reset before the expiry removes it, and an abort of such a job fails the check
   because the model does not follow it (``race_counter``, ``race_counter_wait``).
 
-All 67 script cases are checked this way, ``flow_kestrel``, ``flow_dipper`` and every
+All 69 script cases are checked this way, ``flow_kestrel``, ``flow_dipper`` and every
 ``jobs_*``, ``race_*`` and ``same_end_abort_*`` case. ``race_axil`` and
 ``race_commit_read`` have no job and no page, so there the checker judges the register
 accesses alone: the response cycles, the held entry writes, the register and table
@@ -1212,6 +1222,13 @@ of order in the mark cycle, for an error response in the mark cycle and for one 
 M + 1 while the discard waited behind that of a complete read. An error response of a
 marked loading job now neither ends it nor abandons its read, and an input error in the
 mark cycle ends the job ABORTED there.
+
+``race_late_abort`` failed until ``vy_rrc`` counted every error response after a
+complete read in ``CNT_RSP_LATE``. The RTL had counted one only while its job was
+live, so it missed the responses in M + 2 and M + 3, after the job had ended ABORTED
+in M + 1, and read 2 where the model gives 3 and 4. The responses in M and M + 1 were
+counted. ``race_late_decode`` passed on that RTL as well, which already counted a late
+response of a job that its own decode had ended.
 
 ``race_abort_expiry`` failed until ``vy_rrc`` stopped ending a loading job TIMEOUT when
 its abort mark is set in the cycle of its timer expiry. The Interface document ends

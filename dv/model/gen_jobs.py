@@ -1473,6 +1473,72 @@ def race_error_complete(s):
     s.check_counters()
 
 
+# The abort mark of race_late_abort falls this many cycles after the block takes the
+# last beat of the step-1 read, while the complete read converts
+LATE_MARK = 5
+
+# Cycles from the status handshake of race_late_decode to its error response
+LATE_GAP = 20
+
+
+def late_abort_run(s, name, tag, delay):
+    """A complete step-1 read whose abort mark M falls LATE_MARK cycles after the block
+    takes its last beat, and an error response delay cycles after M."""
+    w = s.bad(1)
+    s.failed_step0(f"{name}0", w, tag=tag)
+    mark = s.label(f"{name}.mark")
+    s.add("MARK", mark)
+    last_beat = 3 * BEATS - 1
+    at = last_beat + TAKE + LATE_MARK
+    s.add(*delayed(at + delay), "RSP", s.label(f"{name}.rsp"), tag, 1, s.epoch)
+    last = s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1)
+    abort_aimed(s, last, TAKE + LATE_MARK, tag)
+    s.add("JOIN")
+    s.add("CYCLE", f"{name}1.0.first", mark, 0)
+    s.add("CYCLE", last, mark, last_beat)
+    s.add("CYCLE", "rsp", last, TAKE + LATE_MARK + delay)
+    s.dropped(last, last, TAKE + LATE_MARK + 1)
+    s.expect(tag, ABORTED, step=1)
+    s.event_aims.append(dict(job=len(s.plan) - 1, step=1, event="response", base="mark", delta=delay,
+                             loading=False, end=1))
+    s.counters["rsp_late"] += 1
+    s.packets_seen(limit=400)
+    s.check_counters()
+
+
+def race_late_abort(s):
+    """A request stays outstanding after its job has ended, so an error response after
+    the read is complete counts as late also once an abort has ended the job. The mark
+    falls in M = T + 5 for the cycle T in which the block takes the last beat, the
+    complete read is discarded in M + 1 and the response comes in M to M + 3."""
+    s.begin(epoch=5, iter_max=[1, 1, 1])
+    for delay in range(4):
+        late_abort_run(s, "abcd"[delay], tag=6, delay=delay)
+        s.timeline_reset()
+    s.add("NOREQ")
+    s.live_jobs(0)
+
+
+def race_late_decode(s):
+    """The step-1 decode ends the job FAIL with its payload, and an error response comes
+    LATE_GAP cycles after the status handshake, the first response of the request. It
+    counts as late."""
+    s.begin(epoch=5, iter_max=[1, 1, 1])
+    w = s.bad_twice()
+    s.failed_step0("a0", w, tag=6)
+    last = s.send_read("a1", w, tag=6, step=1, last_step=1)
+    s.decoded_step(last, w, tag=6, step=1)
+    s.packets_seen()
+    s.read(REG_CNT["rsp_late"], s.counters["rsp_late"])
+    s.add("AT", "status", LATE_GAP)
+    s.response(6, error=1, name="a.rsp")
+    s.add("CYCLE", "rsp", "status", LATE_GAP)
+    s.counters["rsp_late"] += 1
+    s.check_counters()
+    s.add("NOREQ")
+    s.live_jobs(0)
+
+
 def race_wait_create(s):
     """WAIT_LIMIT on a step-0 read counts from the cycle after job creation. The block
     takes the 72 beats of a page on consecutive cycles, so with a limit of 70 the expiry
@@ -4086,7 +4152,7 @@ SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs
                                      race_page_request, race_queue_timer,
                                      race_queue_cancel, race_rsp_good, race_page_early,
                                      race_abort_turn, same_end_abort_decode,
-                                     same_end_abort_queued)}
+                                     same_end_abort_queued, race_late_abort, race_late_decode)}
 
 
 def main():
