@@ -352,6 +352,16 @@ case                        purpose
                             counted in ``CNT_RSP_LATE`` and the job decodes
 ``race_error_complete``     an error response in the cycle in which the read completes:
                             counted in ``CNT_RSP_LATE``, and the job decodes
+``race_late_abort``         an abort mark in M = T + 5 for the cycle T in which the block
+                            takes the last beat of a step-1 read, and an error response
+                            in M, M + 1, M + 2 or M + 3: the complete read is discarded
+                            and the job ends ABORTED in M + 1, and ``CNT_RSP_LATE``
+                            counts every response, because the request stays
+                            outstanding after its job has ended
+``race_late_decode``        an error response 20 cycles after the status handshake of a
+                            job that its step-1 decode ended FAIL, the first response of
+                            the request: counted in ``CNT_RSP_LATE`` and not in
+                            ``CNT_RSP_DROP``
 ``race_wait_create``        ``WAIT_LIMIT`` of 70 and 69 on a step-0 page taken in 72
                             consecutive cycles: the first read wins in the cycle of the
                             expiry, the second ends TIMEOUT and its last beat is drained
@@ -604,9 +614,7 @@ in the checker's ``same_end`` and on the order of their status beats.
 An error response that ends its job READ_ERROR is counted in neither ``CNT_RSP_LATE``
 nor ``CNT_RSP_DROP``, which ``jobs_read`` reads back for a job without a page and for
 a loading step-2 read. ``race_late_incomplete`` and ``race_late_unread`` cover the
-responses that come after the job has ended. Both pass on the current RTL and
-simulate in 6 to 10 s, and each fails on its counter reads when one of its responses
-is expected in either counter.
+responses that come after the job has ended.
 
 ``all_tags`` does not hold all 32 jobs live at once, because the channel model serves
 a requested read within a few cycles, but ``flow_grosbeak`` does (see below).
@@ -1129,7 +1137,7 @@ follows them as the Interface document gives them:
   reset before the expiry removes it, and an abort of such a job fails the check
   because the model does not follow it (``race_counter``, ``race_counter_wait``).
 
-All 69 script cases are checked this way, ``flow_kestrel``, ``flow_dipper`` and every
+All 71 script cases are checked this way, ``flow_kestrel``, ``flow_dipper`` and every
 ``jobs_*``, ``race_*`` and ``same_end_abort_*`` case. ``race_axil`` and
 ``race_commit_read`` have no job and no page, so there the checker judges the register
 accesses alone: the response cycles, the held entry writes, the register and table
