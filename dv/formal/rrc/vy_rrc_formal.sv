@@ -157,6 +157,110 @@ module vy_rrc_formal
     end
   end
 
+  // Response events from the ports alone. The read of a step-1 or step-2 request
+  // starts without a job creation, and it is complete from the cycle in which the
+  // block takes its last beat until the tag's next request is accepted, also after
+  // its job has ended.
+  logic [Tags-1:0]             rsp_out_q;
+  logic [Tags-1:0][EpochW-1:0] rsp_epoch_q;
+  logic [Tags-1:0]             step0_q;
+  logic [Tags-1:0]             req_read_done_q;
+  logic                        rsp_matched;
+  logic                        req_read_done;
+  logic                        late_expected;
+
+  always_comb begin
+    rsp_matched = rsp_out_q[rd_rsp_i.tag] && (rd_rsp_i.epoch == rsp_epoch_q[rd_rsp_i.tag]);
+    req_read_done = ingest_ev_i.read_done && !ingest_ev_i.create &&
+        (!step0_q[ingest_ev_i.tag] || ingest_ev_i.read_start);
+    late_expected = rd_rsp_valid_i && rsp_matched && rd_rsp_i.error &&
+        (req_read_done_q[rd_rsp_i.tag] || (req_read_done && (ingest_ev_i.tag == rd_rsp_i.tag)));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_out_q       <= '0;
+      step0_q         <= '0;
+      req_read_done_q <= '0;
+    end else begin
+      if (ingest_ev_i.create) begin
+        step0_q[ingest_ev_i.tag] <= 1'b1;
+      end else if (ingest_ev_i.read_start) begin
+        step0_q[ingest_ev_i.tag] <= 1'b0;
+      end
+      if (req_read_done && rsp_out_q[ingest_ev_i.tag]) begin
+        req_read_done_q[ingest_ev_i.tag] <= 1'b1;
+      end
+      if (rd_rsp_valid_i && rsp_matched) begin
+        rsp_out_q[rd_rsp_i.tag] <= 1'b0;
+      end
+      if (rd_req_valid && rd_req_ready_i) begin
+        rsp_out_q[rd_req.tag]       <= 1'b1;
+        req_read_done_q[rd_req.tag] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_req_valid && rd_req_ready_i) begin
+      rsp_epoch_q[rd_req.tag] <= rd_req.epoch;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      a_rsp_drop : assert (events[EvRspDrop] == (rd_rsp_valid_i && !rsp_matched));
+      a_rsp_late : assert (events[EvRspLate] == late_expected);
+    end
+  end
+
+  // Lemmas for the induction, which tie the reference to the job contexts
+  logic [Tags-1:0] ref_out_ok;
+  logic [Tags-1:0] ref_step_ok;
+  logic [Tags-1:0] ref_done_ok;
+  logic [Tags-1:0] ref_sent_ok;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Tags; t++) begin
+      logic load;
+      logic first;
+      logic incomplete;
+
+      load       = (u_rrc.state_q[t] == JobLoad);
+      first      = (u_rrc.step_q[t] == '0);
+      incomplete = u_rrc.out_q[t] && !u_rrc.out_done_q[t];
+      ref_out_ok[t] = (rsp_out_q[t] == u_rrc.out_q[t]) &&
+          (!rsp_out_q[t] || ((rsp_epoch_q[t] == u_rrc.out_epoch_q[t]) &&
+                             (req_read_done_q[t] == u_rrc.out_done_q[t])));
+      ref_step_ok[t] = (!load || (step0_q[t] == first)) &&
+          ((u_rrc.state_q[t] != JobWait) || !first);
+      ref_done_ok[t] = !(incomplete && u_rrc.out_cur_q[t]) ||
+          ((load || (u_rrc.state_q[t] == JobWait)) && !first);
+      ref_sent_ok[t] = !(u_rrc.out_q[t] && ((load && !first) ||
+                                            ((u_rrc.state_q[t] == JobWait) && u_rrc.sent_q[t]))) ||
+          u_rrc.out_cur_q[t];
+    end
+  end
+
+  // A presented request leaves the live job of its tag without a request of its own
+  job_state_e port_state;
+  logic       port_ok;
+
+  assign port_state = u_rrc.state_q[rd_req.tag];
+  assign port_ok = !rd_req_valid || (u_rrc.step_q[rd_req.tag] == '0) ||
+      ((port_state == JobWait) && !u_rrc.sent_q[rd_req.tag]) || (port_state == JobEnd) ||
+      (port_state == JobFree);
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      a_ref_port : assert (port_ok);
+      a_ref_out : assert (ref_out_ok == '1);
+      a_ref_step : assert (ref_step_ok == '1);
+      a_ref_done : assert (ref_done_ok == '1);
+      a_ref_sent : assert (ref_sent_ok == '1);
+    end
+  end
+
   // Reachability of the cases the proof is about
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -170,6 +274,10 @@ module vy_rrc_formal
       c_so_all : cover (u_rrc.u_queue.so_join_q == '1);
       c_so_full : cover (u_rrc.u_queue.u_so_fifo.fill_q == 3'(Tags));
       c_tag_reuse : cover (ingest_ev_i.create && (u_rrc.port_out_q[ingest_ev_i.tag]));
+      c_late_ended : cover (events[EvRspLate] && (u_rrc.state_q[rd_rsp_i.tag] == JobEnd));
+      c_late_reuse :
+      cover (events[EvRspLate] && job_live[rd_rsp_i.tag] && !u_rrc.out_cur_q[rd_rsp_i.tag] &&
+             (u_rrc.state_q[rd_rsp_i.tag] != JobEnd));
     end
   end
 
