@@ -651,7 +651,9 @@ the other outcome fails, and that an event aim fails a mark one cycle off. Anoth
 a loading job and a waiting job of a higher tag at the same wait limit, with the
 loading job marked one cycle before it is reached or in that cycle. The waiting job
 must expire in the turn the marked job gives up, or one cycle later, and a
-``CNT_TIMEOUT`` read in that cycle that sees the other count fails. The tests of
+``CNT_TIMEOUT`` read in that cycle that sees the other count fails. One more aborts a
+job while its complete step-1 read converts and sends the error response after the
+job has ended, which ``CNT_RSP_LATE`` must count. The tests of
 ``test_flow_timing.py`` work through the examples of
 the Interface document for both rules and move E and Q, the port's ready, the number of
 jobs that end together, a decode packet that meets a status-only beat and a cancelled

@@ -193,12 +193,12 @@ def test_error_response_while_the_discard_waits_its_turn():
 # Error responses and input errors of a step-1 read of tag 3, whose pages the port
 # accepts back to back from 3000, so that the block takes page k from 3001 + 72k
 
-def step1_meet(pages, mark, responses, outcome, end, rsp_late=0, extra=()):
+def step1_meet(pages, mark, responses, outcome, end, rsp_late=0, extra=(), step1=None):
     """Tag 3 fails one step-0 iteration and requests step 1. pages holds (first,
     strobe, beats, change) of the step-1 pages, with the port cycle of the first
     changed beat or None, responses the cycles of error responses. The abort mark is
     set in mark, and the status beat follows from the job's end. extra holds further
-    trace lines."""
+    trace lines, and step1 the result of a step-1 decode that the job reaches."""
     y = E0 + TIMING.latency(1) - 2
     offsets = sum((v & 0xFF) << 8 * k for k, v in enumerate(OFFSETS["1"]))
     lines = page(0, E0 - 71, header(3, last_step=1)) + [f"Q {y + 3} 3 1 {EPOCH} {offsets:014x}"]
@@ -211,7 +211,8 @@ def step1_meet(pages, mark, responses, outcome, end, rsp_late=0, extra=()):
     lines += [f"A {cycle} 3 1 {EPOCH}" for cycle in responses]
     lines += status(end, 3, outcome, 1)
     lines += [f"AR 3400 {REG['REG_CNT_RSP_LATE']:04x}", f"RD 3402 {rsp_late:08x} 0", "END 3600"]
-    jobs = [dict(tag=3, slot=0, last_step=1, decodes={"0": FAILED})]
+    decodes = {"0": FAILED} if step1 is None else {"0": FAILED, "1": step1}
+    jobs = [dict(tag=3, slot=0, last_step=1, decodes=decodes)]
     return judge(jobs, lines)
 
 
@@ -242,6 +243,18 @@ def test_error_response_from_the_mark_of_a_loading_read(delta):
     model = judged_both_ways(lambda o, e: step1_meet(WHOLE, mark, [cycle], o, e),
                              outcome, end, other, other_end)
     assert model.counters["rsp_late"].events == []
+
+
+def test_error_response_after_the_abort_of_a_complete_read():
+    # The read completes in 3216 and converts when the mark falls in 3300, so the job
+    # ends ABORTED at the discard in 3301. Its request stays outstanding, and an error
+    # response in 3350 is one after a complete read.
+    model = step1_meet(WHOLE, 3300, [3350], ABORTED, 3301, rsp_late=1, step1=FAILED)
+    assert model.errors == []
+    assert outcome_at(model) == (ABORTED, (3301, 3301))
+    assert model.counters["rsp_late"].events == [(3350, 3350)]
+    errors = step1_meet(WHOLE, 3300, [3350], ABORTED, 3301, step1=FAILED).errors
+    assert any(e.startswith("CNT_RSP_LATE reads") for e in errors)
 
 
 # Input errors that the block takes in 3113: TLAST of a 41-beat strobe 1, the changed
