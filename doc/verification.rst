@@ -1650,7 +1650,9 @@ vy_rrc    4 tags    k-induction, depth 12  at most one outstanding request per t
                                            (tags + 2) while the request port is ready,
                                            both outputs held until accepted, the jobs
                                            picked for the abort chain and the request
-                                           port equal to their job contexts
+                                           port equal to their job contexts, the dropped
+                                           and late response events as the ports define
+                                           them
 ========  ========  =====================  ==============================================
 
 The ``vy_rrc`` harness lets the neighbours act only on jobs in the state their
@@ -1659,8 +1661,19 @@ tag or of a sent request, the data moves from the input to the ready queue, the 
 and the output buffer one holder at a time, and a packet leaves only once the output
 holds it. Its cover run reaches two requests queued in one cycle, three requests
 in the request FIFO, a full status-only FIFO, every job ending in one cycle, a tag reused while its old request is still
-outstanding, and a cancelled request dropped at the head while its tag already
-waits with a new one. Both tasks of ``dv/formal/rrc/vy_rrc.sby`` pass: the proof
+outstanding, a cancelled request dropped at the head while its tag already
+waits with a new one, and a late error response after its job has ended, both
+before and after the tag is reused.
+
+The harness keeps its own record of the outstanding requests from ``rd_req`` and
+``rd_rsp``. A read that starts without a job creation answers the tag's outstanding
+request, and it stays complete from the cycle in which the block takes its last beat
+until the tag's next request is accepted. An error response that closes a request is
+late exactly when that read is complete, or completes in the response's cycle, and
+the job's state plays no part. A few lemmas tie this record to the job contexts, so
+that the induction closes.
+
+Both tasks of ``dv/formal/rrc/vy_rrc.sby`` pass: the proof
 closes by induction in about a minute, and every cover is reached by step 19. The
 cover task writes its traces with ``vcd_sim on``, which has Yosys replay each witness
 into the VCD file. Dumping the traces from the solver took 302 of the 350 s of the
@@ -1709,7 +1722,7 @@ Equivalence of vy_rrc with an earlier revision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dv/formal/rrc_equiv/run.sh REV`` proves that the current ``vy_rrc`` behaves at its
-ports exactly as the ``vy_rrc`` of revision ``REV`` (``ffc4229`` by default), at the
+ports exactly as the ``vy_rrc`` of revision ``REV`` (``c6769a0`` by default), at the
 full size of 32 tags. We use it when a change of ``vy_rrc`` is meant to restructure
 the logic only. The script takes the old package and ``rtl/rrc`` with ``git show`` into
 a temporary folder, renames their modules, and builds a flat miter of both copies
@@ -1726,7 +1739,7 @@ exists in only one revision is left to its own copy and named in the output, and
 proof then fails unless that register never reaches a port, so the check suits
 changes that keep the registers.
 
-Against ``ffc4229`` the proof passes in about 30 s. It fails, as it must, on copies
+Against ``c6769a0`` the proof passes in about 30 s. It fails, as it must, on copies
 of the current RTL with one deliberate change each: the read-done update of
 ``out_done_d`` (caught by the next-state assertion at step 1), the emit term of the
 retry choice in ``vy_rrc_expire`` (caught at the ports) and the abort step of

@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
-# Proves vy_rrc equal to the vy_rrc of an earlier revision: run.sh [REV], REV ffc4229 by default
+# Proves vy_rrc equal to the vy_rrc of an earlier revision: run.sh [REV], REV c6769a0 by default
 set -euo pipefail
 
-rev=${1:-ffc4229}
+rev=${1:-c6769a0}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(git -C "$here" rev-parse --show-toplevel)
 work=$(mktemp -d "${TMPDIR:-/tmp}/vy_rrc_equiv.XXXXXX")
