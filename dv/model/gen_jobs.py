@@ -1316,8 +1316,8 @@ def race_timer(s):
 
 def race_timer_late(s):
     """One cycle after the expiry an error response comes too late: TIMEOUT. With
-    race_timer this pins the expiry cycle. What the late response does to the response
-    counters is not specified, so only CNT_TIMEOUT and CNT_DECODE are read."""
+    race_timer this pins the expiry cycle. Only CNT_TIMEOUT and CNT_DECODE are read here,
+    and race_late_incomplete reads the response counters after such a response."""
     s.begin(epoch=10, iter_max=[1, 1, 10])
     limit = 300
     s.write(REG["REG_READ_TIMEOUT"], limit)
