@@ -1297,28 +1297,25 @@ whole RTL is under 90 % of its lines or branches after the exclusions.
 The CI run on the final RTL, over the whole suite with the job-flow and race cases,
 gave these figures in ``make coverage`` (without and with the waivers):
 
-=======  ==================  ==================  ==================  ==================
-unit     lines               lines, waived out   branches            branches, waived
-=======  ==================  ==================  ==================  ==================
-cnp      85/85 100 %         68/68 100 %         38/40 95.0 %        36/36 100 %
-common   21/21 100 %         21/21 100 %         16/16 100 %         16/16 100 %
-ingest   94/99 94.9 %        94/96 97.9 %        72/78 92.3 %        72/75 96.0 %
-mem      52/52 100 %         52/52 100 %         26/26 100 %         26/26 100 %
-regs     173/175 98.9 %      173/175 98.9 %      97/99 98.0 %        97/99 98.0 %
-rrc      200/200 100 %       200/200 100 %       141/145 97.2 %      140/143 97.9 %
-sched    292/292 100 %       292/292 100 %       144/145 99.3 %      143/143 100 %
-synd     171/171 100 %       171/171 100 %       62/62 100 %         62/62 100 %
-top      6/6 100 %           6/6 100 %           none                none
-vnp      94/94 100 %         94/94 100 %         36/36 100 %         36/36 100 %
-all      1188/1195 99.4 %    1171/1175 99.7 %    632/647 97.7 %      628/636 98.7 %
-=======  ==================  ==================  ==================  ==================
+=========  ==================  ==================  ==================  ==================
+unit       lines               lines, waived out   branches            branches, waived
+=========  ==================  ==================  ==================  ==================
+cnp        85/85 100 %         68/68 100 %         38/40 95.0 %        36/36 100 %
+common     24/24 100 %         24/24 100 %         20/20 100 %         20/20 100 %
+ingest     94/99 94.9 %        94/96 97.9 %        74/78 94.9 %        74/75 98.7 %
+mem        55/55 100 %         55/55 100 %         26/26 100 %         26/26 100 %
+regs       173/175 98.9 %      173/175 98.9 %      97/99 98.0 %        97/99 98.0 %
+rrc        250/250 100 %       250/250 100 %       142/143 99.3 %      141/141 100 %
+sched      299/299 100 %       299/299 100 %       146/147 99.3 %      145/145 100 %
+synd       176/176 100 %       176/176 100 %       70/70 100 %         70/70 100 %
+top        11/11 100 %         11/11 100 %         8/8 100 %           8/8 100 %
+vnp        102/102 100 %       102/102 100 %       40/40 100 %         40/40 100 %
+vy_nbldpc  1269/1276 99.5 %    1252/1256 99.7 %    661/671 98.5 %      657/660 99.5 %
+=========  ==================  ==================  ==================  ==================
 
-The arms still missed are reads of the write-only registers ``ABORT`` and
-``PROF_COMMIT``, a page of any step that starts with a strobe other than 0 (in
-``vy_ingest`` and in the job creation of ``vy_rrc``), a page of more than 127 beats,
-the discard of a converting read while the other channel page is free, an abort of a
-job that has ended and waits for its packet to leave, and an error response that
-neither ends its job nor counts as late.
+The arms still missed in the decoder are reads of the write-only registers ``ABORT``
+and ``PROF_COMMIT``, a step-0 page that starts with a strobe other than 0, and a page
+of more than 127 beats.
 
 Cover points
 ~~~~~~~~~~~~
