@@ -2837,11 +2837,10 @@ def race_abort_core(s):
 LOAD_LEAD = 30
 
 
-def abort_load_race(s, name, tag, limit, delta):
+def load_at_expiry(s, name, tag, limit):
     """Tag fails step 0 and its step-1 read loads, with strobes 0 and 1 sent at once and
     strobe 2 from LOAD_LEAD cycles before the read timer's expiry X = Y + READ_TIMEOUT
-    + 1. An ABORT of the tag sets its mark in X + delta. The request pins Y and the
-    checker pins the mark against the model's expiry and the loading read."""
+    + 1. The request pins Y. Gives the step-0 read, the last page and X."""
     w = s.bad(1)
     read = s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
     s.decoded(read, 1)
@@ -2852,6 +2851,14 @@ def abort_load_race(s, name, tag, limit, delta):
     s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1, strobes=[0, 1])
     s.add("AT", read, expiry - LOAD_LEAD)
     last = s.send_read(f"{name}2", w, tag=tag, step=1, last_step=1, strobes=[2], lead=("&",))
+    return read, last, expiry
+
+
+def abort_load_race(s, name, tag, limit, delta):
+    """An ABORT of a tag whose read loads at its expiry X (load_at_expiry) sets its mark
+    in X + delta. The checker pins the mark against the model's expiry and the loading
+    read."""
+    read, last, expiry = load_at_expiry(s, name, tag, limit)
     abort_aimed(s, read, expiry + delta, tag)
     s.add("JOIN")
     s.add("CYCLE", f"{last}.first", read, expiry - LOAD_LEAD)
@@ -4135,16 +4142,7 @@ def timeout_load_response(s, name, tag, limit, late):
     """READ_TIMEOUT expires at X while the last page of the step-1 read loads, and an
     error response comes late cycles after X. The rest of the page is drained from X
     up to about X + 42."""
-    w = s.bad(1)
-    read = s.send_read(f"{name}0", w, tag=tag, step=0, last_step=1)
-    s.decoded(read, 1)
-    y = s.decode_end(1)
-    request = s.request(tag, 1, name=f"{name}.req")
-    s.add("CYCLE", request, read, y + REQ_PRESENTED)
-    expiry = y + limit + EXPIRY
-    s.send_read(f"{name}1", w, tag=tag, step=1, last_step=1, strobes=[0, 1])
-    s.add("AT", read, expiry - LOAD_LEAD)
-    last = s.send_read(f"{name}2", w, tag=tag, step=1, last_step=1, strobes=[2], lead=("&",))
+    read, last, expiry = load_at_expiry(s, name, tag, limit)
     s.add("AT", read, expiry + late)
     s.response(tag, error=1, name=f"{name}.rsp")
     s.add("JOIN")
