@@ -4196,6 +4196,16 @@ def next_request(s, name, tag):
     s.response(tag)
 
 
+def next_requests(s, names_tags):
+    """next_request on each tag in turn, then no request is left and no job is live."""
+    for name, tag in names_tags:
+        s.timeline_reset()
+        next_request(s, name, tag)
+    s.add("NOREQ")
+    s.live_jobs(0)
+    s.check_counters()
+
+
 def race_late_incomplete(s):
     """Error responses that come after a job has ended TIMEOUT or INPUT_ERROR with its
     step-1 read incomplete: READ_TIMEOUT while the read loads, WAIT_LIMIT while the job
@@ -4231,12 +4241,7 @@ def race_late_incomplete(s):
     intrusion_response(s, "j", tag=10, other=11, delay=2)
     s.check_counters()
 
-    for name, tag in (("k", 1), ("l", 4), ("m", 6), ("n", 7), ("o", 10)):
-        s.timeline_reset()
-        next_request(s, name, tag)
-    s.add("NOREQ")
-    s.live_jobs(0)
-    s.check_counters()
+    next_requests(s, (("k", 1), ("l", 4), ("m", 6), ("n", 7), ("o", 10)))
 
 
 def discard_response(s, name, tag, late, pages=False):
@@ -4305,12 +4310,8 @@ def race_late_unread(s):
         waiting_abort_response(s, name, tag, late)
         s.check_counters()
 
-    for name, tag in (("h", 1), ("i", 3), ("j", 4), ("k", 5), ("l", 7)):
-        s.timeline_reset()
-        next_request(s, name, tag)
-    s.add("NOREQ")
-    s.live_jobs(0)
-    s.check_counters()
+    next_requests(s, (("h", 1), ("i", 3), ("j", 4), ("k", 5), ("l", 7)))
+
 
 SCENARIOS = {f.__name__: f for f in (jobs_abort, jobs_abort_all, jobs_read, jobs_timer, jobs_input,
                                      jobs_profile, jobs_reset, jobs_request_order,
