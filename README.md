@@ -176,23 +176,23 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | `make formal` with `JOBS=2` | none | 5.2 minutes (313 s) wall and 550 s of CPU time (537 s user, 13 s system) for the 11 proofs, with `nice -n 10` on the shared 8-core machine at a load of about 20. Both tasks of the `vy_rrc` proof took 63 s of CPU time with the cover traces replayed by Yosys, against 367 s when the solver wrote them, run side by side with `sby -j 1` | `make formal` |
 | `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | 21.8 minutes (1,305 s) of wall time and 121.6 minutes of CPU time (116.3 user, 5.3 system) on 8 cores, with a layout in detailed routing beside it. No 2-core run has been tried | `.ci/run` |
 | lint, elab and test alone | about ten minutes | lint and elab not measured alone. The four test suites ran side by side on coverage builds in the `.ci/run` above, the longest, the top-level cases, in 553 s. `make test COVERAGE=1 JOBS=2` from an empty compiler cache took 18.1 minutes and 2,718 s of CPU time (2,663 s user, 54 s system) with the model scripts forked from one warm process, at a load of 5 to 13, against 38.0 minutes and 3,812 s (3,720 s user, 92 s system) with one process per script, at a load of about 20, both with 623 of 623 passing and the same coverage. Run back to back at the same load, the 115 generators and 87 job-flow checks took 253 s of CPU time forked and 1,036 s as processes of their own, with the same vector files and verdicts | `make test` |
-| size of the RTL | 7,000 to 9,500 lines, a guide only | 9,902 lines of SystemVerilog in `rtl/` outside `rtl/track`, above the guide, mostly because the six instances of `vy_rrc_job` in `vy_rrc` each list their 25 ports, and 2,544 in the tracker's `rtl/track` | none |
+| size of the RTL | 7,000 to 9,500 lines, a guide only | 9,904 lines of SystemVerilog in `rtl/` outside `rtl/track`, above the guide, mostly because the six instances of `vy_rrc_job` in `vy_rrc` each list their 25 ports, and 2,544 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 14,127 to 14,613 in the lanes (8,409 to 8,853 without the selector), and 14,567 for `vy_ecn` synthesized alone as its layout unit | `make synth` |
-| cells of the whole design | 0.7 to 1 million | 1,337,811 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 21 minutes and 5.3 GiB beside two layouts | `make synth` |
+| cells of the whole design | 0.7 to 1 million | 1,337,861 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 23 minutes and 5.3 GiB beside a layout | `make synth` |
 | macros | about 280 register files and 32 RAMs | 305 `fakeregfile_128x64` (177 in the top, 4 in each lane) and 32 `fakeram_256x64` | `make synth` |
-| slack of the synthesized design at 425 MHz before placement, setup at the slow corner and hold at the fast corner | at least 0 | met: setup +302.8 ps (TNS 0) and hold +1.4 ps (TNS 0). Before each event tag was decoded once in `vy_rrc`, one unbuffered net from the end decision of `vy_sched_ctrl` into the kept per-tag job logic of `vy_rrc` took 2.3 ns and setup missed by 1,692.9 ps | `make synth` |
+| slack of the synthesized design at 425 MHz before placement, setup at the slow corner and hold at the fast corner | at least 0 | met: setup +265.3 ps (TNS 0) and hold +1.4 ps (TNS 0) | `make synth` |
 | synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass | `make gate-reset-top` |
 | the same with X on every data input while its valid is low | pass | pass | `make gate-reset-top` |
 | each lane netlist alone leaves reset from X with its macro enables, buffer addresses and valids known | pass | pass for `vy_cnp_lane` and `vy_vnp_lane` | `make gate-reset-cnp`, `make gate-reset-vnp` |
-| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (simulated in 61 s) | `make gate-smoke` |
-| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 116 s and 117 s | `make gate-soft` |
+| smoke case on the synthesized netlist, bit-exact with zero latency deviation | pass | pass, 4 of 4 packets bit-exact with 0 cycles of deviation (simulated in 82 s) | `make gate-smoke` |
+| a step-2 read on the default profile and a soft step on the worn profile on the same netlist, bit-exact | pass | pass, 2 of 2 packets each, 0 cycles of deviation, simulated in 173 s and 177 s beside a layout | `make gate-soft` |
 | `vy_rotate` as synthesis reads it, against the RTL | equal | equal on the whole netlist: the smoke and soft cases above pass with both rotators synthesized | `make gate-smoke` |
 | `vy_vnp_lane` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 18,989 cells and 4 macros on 7,087 um2, 0 unrouted nets, 0 router DRC violations, 1,102 hold buffers, setup +71.5 ps (WC) and +213.4 ps (BC), hold +69.7 ps (WC) and +13.5 ps (BC), recovery of `rst_ni` +1,165.2 and +1,111.2 ps, removal +72.8 and +155.6 ps, clock tree 239.2 to 364.3 ps at WC, 37 minutes, 6.2 GiB | `make pnr PNR_UNITS=vy_vnp_lane` |
 | `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt, with a hold margin of 40 ps: 9,751 cells and 5 macros on a 4,603 um2 die at 56 % utilization, 0 unrouted nets, 0 router DRC violations, 417 hold buffers, setup +37.3 ps (WC) and +204.8 ps (BC), hold +57.2 ps (WC) and +19.6 ps (BC), recovery of `rst_ni` +688.1 and +847.9 ps, removal +117.4 and +184.0 ps, clock tree 146.3 to 178.8 ps at WC, 17 minutes, 4.3 GiB. The first attempt, with the margin of 20 ps, missed hold at BC by 0.4 ps at a macro pin of the register table | `make pnr PNR_UNITS=vy_regs` |
 | `vy_sel6of16` (the lane selector of `vy_ingest`, `W` = 6) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 6,430 cells on 1,702 um2, 0 unrouted nets, 0 router DRC violations, 86 hold buffers, setup +564.7 ps (WC) and +779.5 ps (BC), hold +76.4 ps (WC) and +8.0 ps (BC), clock tree 143.2 to 167.4 ps at WC, 10 minutes, 2.8 GiB. It has no flop with an asynchronous clear, so no recovery or removal check | `make pnr PNR_UNITS=vy_sel6of16` |
 | `vy_ingest_llr` (the LLR conversion of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt, with a hold margin of 40 ps: 27,865 cells on a 6,193 um2 die at 56 % utilization, 0 unrouted nets, 0 router DRC violations, 1,198 hold buffers, setup +484.6 ps (WC) and +763.0 ps (BC), hold +79.9 ps (WC) and +12.3 ps (BC), clock tree 202.1 to 241.2 ps at WC, 48 minutes, 7.0 GiB. It has no flop with an asynchronous clear, so no recovery or removal check. The first attempt, with the margin of 20 ps, missed hold at BC by 2.3 ps between two flops of the conversion | `make pnr PNR_UNITS=vy_ingest_llr` |
 | `vy_ingest_strobe` (strobe collection, strobe-count memory and conversion control of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.1 ps: 6,325 cells and 6 macros on 7,667 um2 at 32 % utilization, 0 unrouted nets, 0 router DRC violations, 484 hold buffers, setup +19.3 ps (WC) and +245.4 ps (BC), hold +58.2 ps (WC) and -3.1 ps (BC), recovery of `rst_ni` +999.5 and +1,018.3 ps, removal +121.9 and +185.3 ps, clock tree 177.1 to 227.2 ps at WC, 9 minutes, 3.7 GiB. The miss is at the output `chw_valid_o`, launched straight from a flop on a BC tree of 95 ps, so it changes 151.9 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by the same 3.1 ps there | `make pnr PNR_UNITS=vy_ingest_strobe` |
-| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed setup at WC in both attempts, by 319.9 ps at best: 33,357 cells on a 10,020 um2 die at 44 % utilization, 0 unrouted nets, 0 router DRC violations, 453 hold buffers, setup -319.9 ps (WC) and +109.9 ps (BC), hold +83.3 ps (WC) and +14.8 ps (BC), recovery of `rst_ni` +783.1 and +916.1 ps, removal +102.6 and +173.7 ps, clock tree 248.6 to 308.9 ps at WC, 61 minutes, 10.1 GiB. The miss is the path from `wait_release_tag_i` to `timeout_o`, about 780 ps of logic where the abort chain leaves `vy_rrc` 470 ps (20 %). The second attempt ran on the RTL that keeps the release, decode and abort inputs off `timeout_o`, and missed by 365.3 ps from `wait_release_tag_i` to `event_o[6]`, the ended-job event, which depends on the release by the rules of the Interface document. This is the first layout of `vy_rrc` to route clean. Both attempts ran on RTL before the job events were evaluated again for the tag of each abort-chain output and before a loading job marked for abort in its expiry cycle was kept off the timeout. The current RTL has not been laid out to the end. Its layout reached global routing, where the repair left -35.1 ps at `event_o[6]`, an estimate before detailed routing and not a figure, and its detailed routing was not run, because it needs about 11 GB and the machine's memory went to `vy_rotate` | `make pnr PNR_UNITS=vy_rrc` |
+| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on its first layout: 34,523 cells on a 10,761 um2 die at 43 % utilization, 0 unrouted nets, 0 router DRC violations, 330 hold buffers, setup +28.3 ps (WC) and +210.3 ps (BC), hold +77.6 ps (WC) and +20.1 ps (BC), recovery of `rst_ni` +842.9 and +947.0 ps, removal +121.2 and +166.6 ps, clock tree 272.4 to 311.8 ps at WC, 80 minutes (59 of detailed routing on 4 threads), 10.5 GiB. The worst setup path runs from `cfg_i` to `event_o[6]`, the ended-job event | `make pnr PNR_UNITS=vy_rrc` |
 | `vy_ecn` (one ECN of the check-node lane, with its selector) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 14,967 cells on a 3,946 um2 die at 50 % utilization, 0 unrouted nets, 0 router DRC violations, 118 hold buffers, setup +286.7 ps (WC) and +484.9 ps (BC), hold +46.3 ps (WC) and +2.1 ps (BC), recovery of `rst_ni` +1,158.8 and +1,100.3 ps, removal +108.8 and +172.9 ps, clock tree 155.7 to 193.7 ps at WC, 35 minutes, 7.3 GiB, with AO221 and AO32 left out. The first attempt, with the stock hold repair, routed clean as well and missed hold at BC by 18.2 ps | `make pnr PNR_UNITS=vy_ecn` |
 | `vy_cnp_lane_pipe` (the lane's own logic: entry multiply, delay lines, buffer controls and macros, exit divide) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.9 ps at best: 4,827 cells and 4 macros on 5,095 um2, 0 unrouted nets, 0 router DRC violations, 157 hold buffers, setup +180.7 ps (WC) and +222.9 ps (BC), hold +40.3 ps (WC) and -3.9 ps (BC), recovery of `rst_ni` +1,009.9 and +1,033.5 ps, removal +135.6 and +194.4 ps, clock tree 147.1 to 193.4 ps at WC, 11 minutes, 3.1 GiB. The miss is at the output `fwd_ecn_b_o`, launched straight from a flop on a BC tree of 84 ps, so it changes 151.1 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by 21.2 ps | `make pnr PNR_UNITS=vy_cnp_lane_pipe` |
 | `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 4,673 cells and 11 macros on an 11,893 um2 die at 37 % utilization, 0 unrouted nets, 0 router DRC violations, 1,084 hold buffers, setup +157.3 ps (WC) and +240.2 ps (BC), hold +48.9 ps (WC) and +47.5 ps (BC), clock tree 200.7 to 207.7 ps at WC, 17 minutes, 4.3 GiB. It has no flop with an asynchronous clear, so no recovery or removal check. The macro data pins fed straight from the inputs need chains of hold buffers, so its repairs may insert more than the stock fifth of the instances (`syn/hold_buffers.tcl`). The first attempt stopped at clock tree synthesis, where the repair reached that limit with 720 buffers and -99.8 ps left | `make pnr PNR_UNITS=vy_mem_bank` |
@@ -206,7 +206,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | `vy_synd_prod` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt, with a hold margin of 40 ps: 23,593 cells on a 5,285 um2 die at 56 % utilization, 0 unrouted nets, 0 router DRC violations, 2,939 hold buffers, setup +293.0 ps (WC) and +463.9 ps (BC), hold +76.8 ps (WC) and +13.5 ps (BC), recovery of `rst_ni` +1,174.5 and +1,107.8 ps, removal +97.2 and +168.6 ps, clock tree 185.4 to 212.8 ps at WC, 48 minutes, 6.6 GiB. The first attempt, with the margin of 20 ps, missed hold at BC by 2.1 ps between two flops of its hold register | `make pnr PNR_UNITS=vy_synd_prod` |
 | `vy_vnp_seq` (the delay lines of `vy_vnp` and its lane controls) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 3,481 cells on a 1,006 um2 die, 0 unrouted nets, 0 router DRC violations, 192 hold buffers, setup +135.2 ps (WC) and +189.3 ps (BC), hold +40.6 ps (WC) and +10.8 ps (BC), recovery of `rst_ni` +1,113.6 and +1,072.3 ps, removal +144.1 and +207.7 ps, clock tree 130.5 to 146.9 ps at WC, 5 minutes, 2.0 GiB. The first attempt, with the stock hold repair, missed hold at BC by 11.5 ps at a flop output | `make pnr PNR_UNITS=vy_vnp_seq` |
 | `vy_cnp_seq` (the sequencer of `vy_cnp` and its lane controls) placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 2,656 cells on 1,024 um2, 0 unrouted nets, 0 router DRC violations, 71 hold buffers, setup +37.9 ps (WC) and +308.6 ps (BC), hold +57.1 ps (WC) and +5.5 ps (BC), recovery of `rst_ni` +925.9 and +983.1 ps, removal +168.8 and +212.1 ps, clock tree 118.4 to 130.8 ps at WC, 5 minutes, 1.9 GiB. The first attempt missed setup at WC by 73.5 ps from `v2c_valid_i` to the exit coefficient, with the net split 67/33, and hold at BC by 16.0 ps. The split is now 60/40 | `make pnr PNR_UNITS=vy_cnp_seq` |
-| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed. Under the unit budgets of `syn/constraint.sdc`, 16 of the 19 units route clean with no negative slack at WC and BC: `vy_synd_out`, `vy_cnp_seq`, `vy_vnp_seq`, `vy_ecn`, `vy_vnp_lane`, `vy_sel6of16`, `vy_ingest_llr`, `vy_synd_dec`, `vy_synd_acc`, `vy_synd_prod`, `vy_sched`, `vy_mem_bank`, `vy_mem_pipe`, `vy_rotate`, `vy_rotate_write` and `vy_regs`. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC by 3.9 and 3.1 ps after two attempts each. `vy_rrc` missed setup at WC by 319.9 ps at best in two attempts on earlier RTL, and the layout of its current RTL reached global routing only | `make pnr` |
+| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed. Under the unit budgets of `syn/constraint.sdc`, 17 of the 19 units route clean with no negative slack at WC and BC: `vy_rrc`, `vy_synd_out`, `vy_cnp_seq`, `vy_vnp_seq`, `vy_ecn`, `vy_vnp_lane`, `vy_sel6of16`, `vy_ingest_llr`, `vy_synd_dec`, `vy_synd_acc`, `vy_synd_prod`, `vy_sched`, `vy_mem_bank`, `vy_mem_pipe`, `vy_rotate`, `vy_rotate_write` and `vy_regs`. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC by 3.9 and 3.1 ps after two attempts each | `make pnr` |
 
 The design is larger than planned. The whole design was synthesized on its final
 RTL, and on that netlist the smoke case, a step-2 read on the default profile and soft
@@ -315,11 +315,10 @@ the fitted valley that replaced it (see the known issues).
   its lane and its sequencer `vy_vnp_seq`, `vy_ingest` by its lane selector and its two
   submodules, `vy_mem` by one bank, `vy_mem_pipe` and its two rotators, and `vy_synd`
   by its four submodules, so every cell of the design belongs to some layout unit.
-  Under the unit budgets of `syn/constraint.sdc` 16 of the 19 units route clean with
+  Under the unit budgets of `syn/constraint.sdc` 17 of the 19 units route clean with
   no negative slack. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC by
   3.9 and 3.1 ps after two attempts each, at outputs launched straight from a flop on
-  a tree shorter than the port clock's 155 ps, and `vy_rrc` missed setup at WC by
-  319.9 ps in two attempts on earlier RTL (below). The read rotator `vy_rotate` passes,
+  a tree shorter than the port clock's 155 ps. The read rotator `vy_rotate` passes,
   but its layout takes 19.7 GiB, so on this machine it must run alone.
 - The port budgets of the layout units in `syn/constraint.sdc` rest on things that
   only a layout of the whole decoder would check, and none has been run. They leave
@@ -357,33 +356,11 @@ the fitted valley that replaced it (see the known issues).
   launches its other bits with 25 % where 33 or 50 % is due, and `rd_edge_o` of
   `vy_mem_pipe`, `ret_o` of `vy_sched` and `v2c_edge_o` of `vy_vnp_seq` with 33 % where
   50 % is due. The layouts of the units are checked against these shares as they are.
-- `vy_rrc` has no layout of its current RTL. Its two layouts under the unit budgets
-  ran on earlier RTL and missed setup at WC by 319.9 ps at best. Its router now closes
-  (0 violations at 40 % utilization with cell padding, where the block with its older
-  FIFOs never did). The paths that missed belong to the abort chain, which runs from
-  `vy_regs` through `vy_rrc`, `vy_sched` and `vy_rrc` again to `vy_regs` or
-  `vy_ingest_strobe` in one cycle, so its five segments get 20 % of the period each.
-  The second segment through `vy_rrc`, from a release or an end decision of `vy_sched`
-  to the ended-job event and the abandon port, took about 780 ps of logic against the
-  470 ps it is left. `vy_rrc` now evaluates the job events once more for the one tag
-  behind each of these outputs and keeps the hierarchy of the logic that takes the
-  late inputs (see Jobs in `doc/microarchitecture.rst`), and a SymbiYosys miter proved
-  it equivalent at the ports to the RTL of the second layout, from any matched state.
-  After that, a loading job marked for abort in the cycle of its timer expiry was
-  taken off the timeout and abandon outputs, as the Interface document wants
-  (`race_abort_expiry`), which puts the abort tag on the abandon port. After synthesis
-  and floorplan at WC (`make -f $FLOW_HOME/Makefile ... DESIGN_NAME=vy_rrc floorplan`
-  with the unit's constraints), the worst path of the unit had +84.0 ps, from
-  `wait_release_tag_i` to the request register, where the RTL of the second layout
-  has -268.9 ps from `wait_release_tag_i` to `event_o[6]`, and neither `dec_end_i` nor
-  `wait_release_i` has a path to `timeout_o` or `timeout_tag_o`. That figure was taken
-  before an abort mark was ranked ahead of an input error and an error response of a
-  loading read, which adds the mark of the response's job to the abandon port, and the
-  floorplan was not measured again after it. The layout of the current RTL reached
-  global routing with -35.1 ps left at `event_o[6]` after the repair, and its detailed
-  routing was not run. The second layout missed by 96 ps more than the floorplan figure
-  of its RTL, so the current RTL would likely miss setup at WC as well. The
-  restructured unit has 32,612 cells (4,254 um2) after synthesis alone.
+- `vy_rrc` meets setup at WC by only 28.3 ps, from `cfg_i` to the ended-job event
+  `event_o[6]`. The event is a segment of the abort chain, which runs from `vy_regs`
+  through `vy_rrc`, `vy_sched` and `vy_rrc` again to `vy_regs` or `vy_ingest_strobe`
+  in one cycle, so each of its five segments gets 20 % of the period and the wires
+  between the units get nothing (see above).
 - The check-node lane (46,565 cells) is laid out by its parts, `vy_ecn` and
   `vy_cnp_lane_pipe`, because four runs of the whole lane never finished. Each part's
   layout covers every instance of it, but no layout joins the three ECNs and the pipe
