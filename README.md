@@ -192,7 +192,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | `vy_sel6of16` (the lane selector of `vy_ingest`, `W` = 6) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 6,430 cells on 1,702 um2, 0 unrouted nets, 0 router DRC violations, 86 hold buffers, setup +564.7 ps (WC) and +779.5 ps (BC), hold +76.4 ps (WC) and +8.0 ps (BC), clock tree 143.2 to 167.4 ps at WC, 10 minutes, 2.8 GiB. It has no flop with an asynchronous clear, so no recovery or removal check | `make pnr PNR_UNITS=vy_sel6of16` |
 | `vy_ingest_llr` (the LLR conversion of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt, with a hold margin of 40 ps: 27,865 cells on a 6,193 um2 die at 56 % utilization, 0 unrouted nets, 0 router DRC violations, 1,198 hold buffers, setup +484.6 ps (WC) and +763.0 ps (BC), hold +79.9 ps (WC) and +12.3 ps (BC), clock tree 202.1 to 241.2 ps at WC, 48 minutes, 7.0 GiB. It has no flop with an asynchronous clear, so no recovery or removal check. The first attempt, with the margin of 20 ps, missed hold at BC by 2.3 ps between two flops of the conversion | `make pnr PNR_UNITS=vy_ingest_llr` |
 | `vy_ingest_strobe` (strobe collection, strobe-count memory and conversion control of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.1 ps: 6,325 cells and 6 macros on 7,667 um2 at 32 % utilization, 0 unrouted nets, 0 router DRC violations, 484 hold buffers, setup +19.3 ps (WC) and +245.4 ps (BC), hold +58.2 ps (WC) and -3.1 ps (BC), recovery of `rst_ni` +999.5 and +1,018.3 ps, removal +121.9 and +185.3 ps, clock tree 177.1 to 227.2 ps at WC, 9 minutes, 3.7 GiB. The miss is at the output `chw_valid_o`, launched straight from a flop on a BC tree of 95 ps, so it changes 151.9 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by the same 3.1 ps there | `make pnr PNR_UNITS=vy_ingest_strobe` |
-| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on its first layout: 34,523 cells on a 10,761 um2 die at 43 % utilization, 0 unrouted nets, 0 router DRC violations, 330 hold buffers, setup +28.3 ps (WC) and +210.3 ps (BC), hold +77.6 ps (WC) and +20.1 ps (BC), recovery of `rst_ni` +842.9 and +947.0 ps, removal +121.2 and +166.6 ps, clock tree 272.4 to 311.8 ps at WC, 80 minutes (59 of detailed routing on 4 threads), 10.5 GiB. The worst setup path runs from `cfg_i` to `event_o[6]`, the ended-job event | `make pnr PNR_UNITS=vy_rrc` |
+| `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the first layout of its current RTL: 34,523 cells on a 10,761 um2 die at 43 % utilization, 0 unrouted nets, 0 router DRC violations, 330 hold buffers, setup +28.3 ps (WC) and +210.3 ps (BC), hold +77.6 ps (WC) and +20.1 ps (BC), recovery of `rst_ni` +842.9 and +947.0 ps, removal +121.2 and +166.6 ps, clock tree 272.4 to 311.8 ps at WC, 80 minutes (59 of detailed routing on 4 threads), 10.5 GiB. The worst setup path runs from `cfg_i` to `event_o[6]`, the ended-job event | `make pnr PNR_UNITS=vy_rrc` |
 | `vy_ecn` (one ECN of the check-node lane, with its selector) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 14,967 cells on a 3,946 um2 die at 50 % utilization, 0 unrouted nets, 0 router DRC violations, 118 hold buffers, setup +286.7 ps (WC) and +484.9 ps (BC), hold +46.3 ps (WC) and +2.1 ps (BC), recovery of `rst_ni` +1,158.8 and +1,100.3 ps, removal +108.8 and +172.9 ps, clock tree 155.7 to 193.7 ps at WC, 35 minutes, 7.3 GiB, with AO221 and AO32 left out. The first attempt, with the stock hold repair, routed clean as well and missed hold at BC by 18.2 ps | `make pnr PNR_UNITS=vy_ecn` |
 | `vy_cnp_lane_pipe` (the lane's own logic: entry multiply, delay lines, buffer controls and macros, exit divide) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.9 ps at best: 4,827 cells and 4 macros on 5,095 um2, 0 unrouted nets, 0 router DRC violations, 157 hold buffers, setup +180.7 ps (WC) and +222.9 ps (BC), hold +40.3 ps (WC) and -3.9 ps (BC), recovery of `rst_ni` +1,009.9 and +1,033.5 ps, removal +135.6 and +194.4 ps, clock tree 147.1 to 193.4 ps at WC, 11 minutes, 3.1 GiB. The miss is at the output `fwd_ecn_b_o`, launched straight from a flop on a BC tree of 84 ps, so it changes 151.1 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by 21.2 ps | `make pnr PNR_UNITS=vy_cnp_lane_pipe` |
 | `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 4,673 cells and 11 macros on an 11,893 um2 die at 37 % utilization, 0 unrouted nets, 0 router DRC violations, 1,084 hold buffers, setup +157.3 ps (WC) and +240.2 ps (BC), hold +48.9 ps (WC) and +47.5 ps (BC), clock tree 200.7 to 207.7 ps at WC, 17 minutes, 4.3 GiB. It has no flop with an asynchronous clear, so no recovery or removal check. The macro data pins fed straight from the inputs need chains of hold buffers, so its repairs may insert more than the stock fifth of the instances (`syn/hold_buffers.tcl`). The first attempt stopped at clock tree synthesis, where the repair reached that limit with 720 buffers and -99.8 ps left | `make pnr PNR_UNITS=vy_mem_bank` |
