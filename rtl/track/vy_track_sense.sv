@@ -140,6 +140,7 @@ module vy_track_sense
   logic        [   BeatW-1:0]                  next_index_q;
   logic                                        beat_valid_q;
   logic        [   AxisW-1:0]                  beat_data_q;
+  logic        [   AxisW-1:0]                  page_wdata;
   logic                                        beat_last_q;
   sense_hdr_t                                  beat_hdr_q;
   logic        [   BeatW-1:0]                  beat_index_q;
@@ -238,6 +239,11 @@ module vy_track_sense
     end
   end
 
+  // The write data are gated with their valid. Straight from the beat flops they
+  // would change 48.6 ps after the edge at the fast corner, inside the 50 ps hold of
+  // the macro's data pins, and the gate also keeps those pins still between beats.
+  assign page_wdata = beat_valid_q ? beat_data_q : '0;
+
   // Previous strobe buffer. Every page of a live read is 72 beats long, so the read of
   // beat n always comes well after the write of the previous strobe's beat n.
   vy_ram_1r1w #(
@@ -247,7 +253,7 @@ module vy_track_sense
       .clk_i  (clk_i),
       .we_i   (beat_valid_q && beat_index_q != BeatOver),
       .waddr_i(beat_index_q),
-      .wdata_i(beat_data_q),
+      .wdata_i(page_wdata),
       .re_i   (beat_take && next_index_q != BeatOver),
       .raddr_i(next_index_q),
       .rdata_o(prev_data)
