@@ -6,7 +6,7 @@ TOP      := vy_nbldpc
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint elab test test-model test-cnp test-top test-track coverage formal soak synth gate gate-netlist gate-models \
+.PHONY: all lint elab test test-model test-cnp test-top test-track coverage formal soak synth synth-block gate gate-netlist gate-models \
         gate-smoke gate-soft gate-reset gate-reset-top gate-reset-cnp gate-reset-vnp gate-track gate-track-netlist \
         gate-track-models gate-track-reset gate-track-smoke pnr budget-check mutants accuracy track-quality clean
 
@@ -82,10 +82,17 @@ SYNTH_TOP ?= vy_nbldpc
 SYNTH_PARTS := $(if $(filter vy_nbldpc,$(SYNTH_TOP)),vy_cnp_lane vy_vnp_lane) $(SYNTH_TOP)
 SYNTH_DIR := $(abspath $(BUILD))/synth_$(SYNTH_TOP)
 
+# Plain make synth runs every block, one at a time whatever -j says, because the
+# decoder alone takes 5.3 GiB. With SYNTH_TOP it runs that block or module alone.
+SYNTH_BLOCKS ?= $(if $(filter command line environment,$(origin SYNTH_TOP)),$(SYNTH_TOP),$(BLOCK_TOPS))
+
+synth:
+	for top in $(SYNTH_BLOCKS); do $(MAKE) synth-block SYNTH_TOP=$$top || exit 1; done
+
 # The whole design is synthesized as three parts in parallel (each lane once, the
 # top with the lanes as black boxes) and timed as one linked netlist, for setup at
 # the slow corner and hold at the fast corner
-synth:
+synth-block:
 	$(MAKE) -j3 $(addprefix synth-part-,$(SYNTH_PARTS))
 	VY_LIBS="$(STA_LIBS)" VY_LIBS_FAST="$(STA_LIBS_FAST)" VY_TOP=$(SYNTH_TOP) VY_ROOT=$(CURDIR) VY_DATA_ONLY=1 \
 	  VY_NETLIST="$(foreach part,$(SYNTH_PARTS),$(SYNTH_DIR)/$(part)/netlist.v)" \
@@ -174,7 +181,7 @@ gate-reset-cnp gate-reset-vnp: gate-reset-%: gate-netlist
 	set -o pipefail; vvp -n $(GATE_DIR)/reset_$*.vvp | tee $(GATE_DIR)/reset_$*.log
 	$(GATE_RESET_CHECK) $(GATE_DIR)/reset_$*.log $*_lane
 
-# Gate-level checks of the tracker on the netlist of make synth SYNTH_TOP=vy_track.
+# Gate-level checks of the tracker on the netlist that make synth leaves in synth_vy_track.
 # The reset check runs from X through the 2,052-cycle reset sweep and the first
 # accesses after it. The smoke case reaches every port and must match the model.
 GATE_TRACK_NETLIST ?= $(abspath $(BUILD))/synth_vy_track
@@ -188,7 +195,7 @@ gate-track-netlist:
 	mkdir -p $(GATE_TRACK_DIR)
 	@test $(words $(GATE_CELLS)) -eq 5 || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	@test -s $(GATE_TRACK_NETLIST)/vy_track/netlist.v || \
-	  { echo "gate: no netlist $(GATE_TRACK_NETLIST)/vy_track/netlist.v (run make synth SYNTH_TOP=vy_track)"; exit 1; }
+	  { echo "gate: no netlist $(GATE_TRACK_NETLIST)/vy_track/netlist.v (run make synth, or make synth SYNTH_TOP=vy_track for the tracker alone)"; exit 1; }
 
 gate-track-reset: gate-track-netlist
 	iverilog -o $(GATE_TRACK_DIR)/reset.vvp -s tb_gate_reset_track dv/gate/tb_gate_reset_track.v $(GATE_CELLS) \

@@ -90,17 +90,22 @@ a third of the CPU time of GCC. Every runner takes one job per core (`nproc`), o
 when the free memory (`MemAvailable`) is short, and `JOBS=N` on the make command line
 overrides that.
 
-More targets run outside CI. `make synth` synthesizes the whole design (or one module
-named by `SYNTH_TOP`) with the OpenROAD flow's Yosys step on ASAP7, with the RAM
-wrappers mapped to the platform's register-file and RAM macros. The whole design is
-synthesized as three parts in parallel, `vy_cnp_lane` and `vy_vnp_lane` once each and
-the top with the lanes as black boxes, and the linked netlist is timed at 425 MHz,
-setup at the slow corner and hold at the fast corner. It fails on negative slack of
-either. `make pnr` runs the stock OpenROAD flow to a routed layout for each unit in
-`PNR_UNITS` from the one `syn/config.mk` and `syn/constraint.sdc`, and checks routing,
-router DRC, setup and hold slack and the recovery and removal of `rst_ni` at the WC
-and BC corners. The ports of `vy_nbldpc` and `vy_track`, and the ports of a unit that
-are ports of the block, meet the board with 30 % of the period each way. Every other
+More targets run outside CI. `make synth` synthesizes both blocks, the decoder and
+then the tracker, with the OpenROAD flow's Yosys step on ASAP7, with the RAM wrappers
+mapped to the platform's register-file and RAM macros, and leaves each in
+`build/synth_<top>`. The blocks run one after the other (`SYNTH_BLOCKS`), never side
+by side, to keep the memory to that of the decoder's run. `make synth
+SYNTH_TOP=vy_nbldpc` or `SYNTH_TOP=vy_track` synthesizes that block alone, and
+`SYNTH_TOP` can name any other module too. The whole decoder is synthesized as three
+parts in parallel, `vy_cnp_lane` and `vy_vnp_lane` once each and the top with the
+lanes as black boxes. Each block's linked netlist is timed at 425 MHz, setup at the
+slow corner and hold at the fast corner, and the target fails on negative slack of
+either in any block. `make pnr` runs the stock OpenROAD flow to a routed layout for
+each unit in `PNR_UNITS` from the one `syn/config.mk` and `syn/constraint.sdc`, and
+checks routing, router DRC, setup and hold slack and the recovery and removal of
+`rst_ni` at the WC and BC corners. The ports of `vy_nbldpc` and `vy_track`, and the
+ports of a unit that are ports of the block, meet the board with 30 % of the period
+each way. Every other
 unit port has a budget in `syn/constraint.sdc`, timed against a virtual clock that
 arrives with the design's clock tree, and the two sides of each net between units add
 up to the period: 50 % each, or a share of the period for each unit along a chain of
@@ -113,11 +118,12 @@ from the CTS report, flow run time and the peak memory of its largest step, the
 worst path of any check that misses and the router's violations by type and layer.
 `python3 syn/check_pnr.py --drc REPORT UNIT` sums up a DRC report of a layout still
 routing. A layout can take 12 GB, so run the units one at a time. `make gate`
-runs the smoke case on the netlist that `make synth` leaves, then a step-2 read on the
-default profile and soft steps on the worn profile (`make gate-soft`), and checks in Icarus
-Verilog 13 that the top netlist and each lane netlist leave reset from X with their
-control known. `make gate-track` does the same for the tracker's netlist from `make synth
-SYNTH_TOP=vy_track`: it checks reset from X through the reset sweep and the first
+runs the smoke case on the decoder's netlist, which `make synth` leaves in
+`build/synth_vy_nbldpc`, then a step-2 read on the default profile and soft steps on
+the worn profile (`make gate-soft`), and checks in Icarus Verilog 13 that the top
+netlist and each lane netlist leave reset from X with their control known. `make
+gate-track` does the same for the tracker's netlist, which `make synth` leaves in
+`build/synth_vy_track`: it checks reset from X through the reset sweep and the first
 accesses after it (`make gate-track-reset`) and runs `full_load_lookups` against the
 tracker model (`make gate-track-smoke`). `make soak` runs the job-flow test on eleven more seeds, `make
 accuracy` runs the accuracy study, and `make track-quality` runs the tracker's
@@ -147,7 +153,8 @@ fits in it.
 
 The figures of `make lint`, `elab`, `test`, `coverage`, `formal` and `mutants` below
 come from one `.ci/run` on the RTL and testbenches of this release, and only the
-documents changed after it. `make synth` and `make gate` ran on the same RTL.
+documents changed after it. `make synth SYNTH_TOP=vy_nbldpc` and `make gate` ran on the
+same RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -178,7 +185,7 @@ documents changed after it. `make synth` and `make gate` ran on the same RTL.
 | lint, elab and test alone | about ten minutes | lint and elab not measured alone. The four test suites ran side by side on coverage builds in the `.ci/run` above, the longest, the top-level cases, in 626 s. `make test COVERAGE=1 JOBS=2` from an empty compiler cache took 18.1 minutes and 2,718 s of CPU time (2,663 s user, 54 s system) with the model scripts forked from one warm process, at a load of 5 to 13, against 38.0 minutes and 3,812 s (3,720 s user, 92 s system) with one process per script, at a load of about 20, both with 623 of 623 passing and the same coverage. Run back to back at the same load, the 115 generators and 87 job-flow checks took 253 s of CPU time forked and 1,036 s as processes of their own, with the same vector files and verdicts | `make test` |
 | size of the RTL | 7,000 to 9,500 lines, a guide only | 9,904 lines of SystemVerilog in `rtl/` outside `rtl/track`, above the guide, mostly because the six instances of `vy_rrc_job` in `vy_rrc` each list their 25 ports, and 2,544 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 14,127 to 14,613 in the lanes (8,409 to 8,853 without the selector), and 14,567 for `vy_ecn` synthesized alone as its layout unit | `make synth` |
-| cells of the whole design | 0.7 to 1 million | 1,337,861 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 23 minutes and 5.3 GiB beside a layout | `make synth` |
+| cells of the whole design | 0.7 to 1 million | 1,337,861 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 23 minutes and 5.3 GiB beside a layout | `make synth SYNTH_TOP=vy_nbldpc` |
 | macros | about 280 register files and 32 RAMs | 305 `fakeregfile_128x64` (177 in the top, 4 in each lane) and 32 `fakeram_256x64` | `make synth` |
 | slack of the synthesized design at 425 MHz before placement, setup at the slow corner and hold at the fast corner | at least 0 | met: setup +265.3 ps (TNS 0) and hold +1.4 ps (TNS 0) | `make synth` |
 | synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass | `make gate-reset-top` |
@@ -270,7 +277,7 @@ decoder's. The tracker's cases are in `dv/tests/cases/track`.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| clock | one clock at 425 MHz on ASAP7 | one clock (`clk_i`), met after synthesis with +708.1 ps of setup slack (TNS 0) and +48.9 ps of hold slack at the slow corner, before placement | `make synth SYNTH_TOP=vy_track` |
+| clock | one clock at 425 MHz on ASAP7 | one clock (`clk_i`), not met after synthesis, before placement: setup +708.1 ps (TNS 0) at the slow corner, hold -1.4 ps (TNS -160.7 ps) at the fast corner, so the target fails (see the known issues) | `make synth SYNTH_TOP=vy_track` |
 | cells without the macros | about 20,000 to 40,000 | 27,967 on 17,300 um2 with the macros, 8,846 of them in `vy_track_sense`, whose valley fit added about 6,200 | `make synth SYNTH_TOP=vy_track` |
 | tables | about 320 kbit in 1R1W macros | 50 `fakeregfile_128x64`: 32 for the main table (2,048 x 112 bits), 16 for the lookup copy (2,048 x 44) and 2 for the previous-strobe buffer (72 x 128) | `make synth SYNTH_TOP=vy_track` |
 | lookups | one a cycle, fixed latency of at most 8 | one a cycle with every other port loaded (`full_load_lookups`), latency 4 cycles with ready high, every response checked to the cycle | `make test` |
@@ -291,8 +298,9 @@ decoder's. The tracker's cases are in `dv/tests/cases/track`.
 | a tracker case on the synthesized netlist | pass | `full_load_lookups` passes against the model, 6,300 cycles | `make gate-track-smoke` |
 | `vy_track` placed and routed whole, with the board-facing port constraints | routed, no DRC, no negative slack at WC and BC | not run to the end. Both runs, at 30 % utilization, were stopped in the hold repair after global routing, so they give no figure. The second, on the same settings, built the same clock tree and was stopped at -308 ps of hold (TNS -145 ns) after 100 passes of that repair. In the first, its clock tree reached the main-table macros 597 ps after the port and the pipe's flops 351 ps after it (243 ps of skew), the repair after CTS inserted 6,922 hold buffers at 2,478 endpoints, and after global routing 1,227 endpoints still missed hold by up to 352.9 ps (TNS -186.3 ns), at the data pins of the table macros and the address pins of the lookup copy. With the hold-buffer hook and macro halos of 4 um, a run stopped after global routing needed 7,632 hold buffers after CTS, routed globally without overflow and then had no setup or hold violation (worst setup slack +2.8 ps, hold +22.5 ps). The run to the end is still to be made | `make pnr PNR_UNITS=vy_track` |
 
-The tracker meets its budgets of clock, cells, tables and lookup rate, every case
-passes, and its netlist passes both gate-level checks. Its layout was not run to the
+The tracker meets its budgets of cells, tables and lookup rate and its setup timing,
+but its synthesized netlist misses hold at the fast corner. Every case passes, and its
+netlist passes both gate-level checks. Its layout was not run to the
 end. Its tracking quality misses 9
 of the 18 targets of the Tracker specification, after the run-midpoint estimator and
 the fitted valley that replaced it (see the known issues).
@@ -558,6 +566,12 @@ the fitted valley that replaced it (see the known issues).
   -112 or below (or 111 or above) at step 2 is never moved again. The Tracker
   interface leaves it to firmware to keep its limits and table writes inside that
   range, and the lookup is unchanged.
+- `make synth SYNTH_TOP=vy_track` fails, and plain `make synth` with it, because the
+  tracker's netlist misses hold at the fast corner by 1.4 ps. Every endpoint that
+  misses is a data pin of the two `fakeregfile_128x64` macros of the previous-strobe
+  buffer in `vy_track_sense`, fed straight from a flop of the beat register whose
+  clock-to-output delay (48.6 ps on the worst path) is under the macro's hold time of
+  50 ps. Synthesis inserts no hold buffers on these nets.
 - The tracker has not been laid out to the end, so the release of its reset is timed
   nowhere after placement. Its first run (see the results) shows a clock tree that
   reaches the 50 macros about 240 ps later than the flops that write them, which
