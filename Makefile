@@ -218,15 +218,21 @@ gate-track-smoke: gate-track-models
 	grep -q '^PASS $(GATE_TRACK_CASE): ' $(GATE_TRACK_DIR)/smoke.log
 	grep -q '^1 passed, 0 failed$$' $(GATE_TRACK_DIR)/smoke.log
 
-# Place and route, unit by unit from the same configuration and SDC. The variable-node
-# unit is laid out by its lane and vy_vnp_seq, the check-node unit by vy_ecn,
-# vy_cnp_lane_pipe and vy_cnp_seq, vy_ingest by its lane selector and its two
-# submodules, vy_mem by its memory bank, its two rotators and vy_mem_pipe, vy_synd by
-# its four submodules, and vy_rrc, vy_regs and vy_sched whole. A layout can take
-# 12 GB, so run one at a time.
+# Place and route of every block from the same configuration and SDC. The decoder
+# is past 40,000 cells, so it is laid out unit by unit. The variable-node unit is laid
+# out by its lane and vy_vnp_seq, the check-node unit by vy_ecn, vy_cnp_lane_pipe and
+# vy_cnp_seq, vy_ingest by its lane selector and its two submodules, vy_mem by its
+# memory bank, its two rotators and vy_mem_pipe, vy_synd by its four submodules, and
+# vy_rrc, vy_regs and vy_sched whole. The tracker is laid out whole. A layout can take
+# up to 20 GB, so the units run one at a time.
 PNR_UNITS ?= vy_vnp_lane vy_vnp_seq vy_ecn vy_cnp_lane_pipe vy_cnp_seq vy_sel6of16 vy_ingest_strobe \
              vy_ingest_llr vy_rrc vy_regs vy_mem_bank vy_mem_pipe vy_rotate vy_rotate_write vy_sched \
-             vy_synd_prod vy_synd_acc vy_synd_dec vy_synd_out
+             vy_synd_prod vy_synd_acc vy_synd_dec vy_synd_out vy_track
+
+# Detailed routing of vy_rotate took 19.7 GiB on 6 threads, and each thread adds its
+# own working set, so on a machine of 24 GiB it never runs on more than 6
+PNR_MAX_CORES_vy_rotate := 6
+pnr_cores = $(shell echo $$(( $(JOBS) < $(or $(PNR_MAX_CORES_$(1)),$(JOBS)) ? $(JOBS) : $(or $(PNR_MAX_CORES_$(1)),$(JOBS)) )))
 
 # A unit that lays out a module at parameters of its own is named here as unit:module.
 # The unit name is the flow's nickname, which names the result folders and selects
@@ -243,15 +249,16 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 # it is copied from, and that file has no rule of its own
 pnr-%:
 	mkdir -p $(abspath $(BUILD))/pnr_$*
-	cd $(abspath $(BUILD))/pnr_$* && $(PNR_FLOW) NUM_CORES=$(JOBS) finish > flow.log 2>&1
+	cd $(abspath $(BUILD))/pnr_$* && $(PNR_FLOW) NUM_CORES=$(call pnr_cores,$*) finish > flow.log 2>&1
 	cd $(abspath $(BUILD))/pnr_$* && $(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl run > pnr_sta.log 2>&1
 	$(PYTHON) syn/check_pnr.py $(abspath $(BUILD))/pnr_$* $*
 
 # The port budgets of syn/constraint.sdc against the combinational paths through the
-# units of PNR_UNITS, traced from the RTL and joined at the top. It needs every unit.
+# decoder's units in PNR_UNITS, traced from the RTL and joined at the top. It needs every
+# unit. The tracker's ports meet only the board.
 budget-check:
 	mkdir -p $(BUILD)/budget
-	set -o pipefail; $(PYTHON) syn/check_budgets.py --build $(BUILD)/budget --units "$(PNR_UNITS)" \
+	set -o pipefail; $(PYTHON) syn/check_budgets.py --build $(BUILD)/budget --units "$(filter-out vy_track,$(PNR_UNITS))" \
 	  --modules "$(PNR_MODULES)" $(RUN_JOBS) | tee $(BUILD)/budget/report.txt
 
 # Fixed point against floating-point EMS at its own best offsets, step 2, 2,000

@@ -168,8 +168,13 @@ endif
 
 # With the margin of 20 ps vy_synd_prod, vy_regs and vy_ingest_llr still missed hold at
 # BC after routing, by 2.1, 0.4 and 2.3 ps between two flops or at a macro pin, so they
-# repair to twice that
-ifneq ($(filter vy_synd_prod vy_regs vy_ingest_llr,$(DESIGN_NAME)),)
+# repair to twice that.
+# The outputs of vy_cnp_lane_pipe and vy_ingest_strobe leave flops on short trees and
+# are held against the fixed latency of clk_ports. The routed clock tree at BC comes
+# about 25 ps earlier than the placement estimate the repair worked on, and the
+# internal paths lose nothing by it, but each such output does, so those two units
+# take the larger margin as well.
+ifneq ($(filter vy_synd_prod vy_regs vy_ingest_llr vy_cnp_lane_pipe vy_ingest_strobe,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
