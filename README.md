@@ -99,7 +99,11 @@ setup at the slow corner and hold at the fast corner. It fails on negative slack
 either. `make pnr` runs the stock OpenROAD flow to a routed layout for each unit in
 `PNR_UNITS` from the one `syn/config.mk` and `syn/constraint.sdc`, and checks routing,
 router DRC, setup and hold slack and the recovery and removal of `rst_ni` at the WC
-and BC corners. The ports of `vy_nbldpc` and `vy_track`, and the ports of a unit that
+and BC corners. It fails as well when the layout was timed under other constraints
+than these: a clock other than `clk` at 2,353 ps on `clk_i` (and, in a unit, the
+virtual `clk_ports` at the same period), a port other than `clk_i` without both a
+minimum and a maximum delay, an endpoint that `check_setup` finds unconstrained, or
+a loaded net without parasitics from the routed SPEF. The ports of `vy_nbldpc` and `vy_track`, and the ports of a unit that
 are ports of the block, meet the board with 30 % of the period each way. Every other
 unit port has a budget in `syn/constraint.sdc`, timed against a virtual clock that
 arrives with the design's clock tree, and the two sides of each net between units add
