@@ -178,6 +178,13 @@ ifneq ($(filter vy_synd_prod vy_regs vy_ingest_llr vy_cnp_lane_pipe vy_ingest_st
 export HOLD_SLACK_MARGIN = 40
 endif
 
+# At that margin every output of those two needs a buffer or two, more than the stock
+# fifth of the instances (vy_cnp_lane_pipe reached the limit with 909 buffers)
+ifneq ($(filter vy_cnp_lane_pipe vy_ingest_strobe,$(DESIGN_NAME)),)
+export PRE_CTS_TCL          = $(VY_HOLD_BUFFERS)
+export PRE_GLOBAL_ROUTE_TCL = $(VY_HOLD_BUFFERS)
+endif
+
 # vy_synd_out has 454 ports for about 150 um2 of cells, so its die is sized for the pins
 ifeq ($(DESIGN_NAME),vy_synd_out)
 export CORE_UTILIZATION =

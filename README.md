@@ -281,8 +281,8 @@ decoder's. The tracker's cases are in `dv/tests/cases/track`.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| clock | one clock at 425 MHz on ASAP7 | one clock (`clk_i`), not met after synthesis, before placement: setup +708.1 ps (TNS 0) at the slow corner, hold -1.4 ps (TNS -160.7 ps) at the fast corner, so the target fails (see the known issues) | `make synth SYNTH_TOP=vy_track` |
-| cells without the macros | about 20,000 to 40,000 | 27,967 on 17,300 um2 with the macros, 8,846 of them in `vy_track_sense`, whose valley fit added about 6,200 | `make synth SYNTH_TOP=vy_track` |
+| clock | one clock at 425 MHz on ASAP7 | one clock (`clk_i`), met after synthesis, before placement: setup +740.5 ps (TNS 0) at the slow corner and hold +14.5 ps (TNS 0) at the fast corner. The write data of the previous-strobe buffer pass through a gate with their valid, because straight from the beat flops they changed 48.6 ps after the edge, inside the 50 ps hold of the macro's data pins | `make synth SYNTH_TOP=vy_track` |
+| cells without the macros | about 20,000 to 40,000 | 28,710 on 17,400 um2 with the macros, 9,255 of them in `vy_track_sense`, whose valley fit added about 6,200 | `make synth SYNTH_TOP=vy_track` |
 | tables | about 320 kbit in 1R1W macros | 50 `fakeregfile_128x64`: 32 for the main table (2,048 x 112 bits), 16 for the lookup copy (2,048 x 44) and 2 for the previous-strobe buffer (72 x 128) | `make synth SYNTH_TOP=vy_track` |
 | lookups | one a cycle, fixed latency of at most 8 | one a cycle with every other port loaded (`full_load_lookups`), latency 4 cycles with ready high, every response checked to the cycle | `make test` |
 | strobe pages | one beat a cycle | one beat a cycle, the input never stalls while enabled | `make test` |
@@ -302,9 +302,8 @@ decoder's. The tracker's cases are in `dv/tests/cases/track`.
 | a tracker case on the synthesized netlist | pass | `full_load_lookups` passes against the model, 6,300 cycles | `make gate-track-smoke` |
 | `vy_track` placed and routed whole, with the board-facing port constraints | routed, no DRC, no negative slack at WC and BC | not run to the end. Both runs, at 30 % utilization, were stopped in the hold repair after global routing, so they give no figure. The second, on the same settings, built the same clock tree and was stopped at -308 ps of hold (TNS -145 ns) after 100 passes of that repair. In the first, its clock tree reached the main-table macros 597 ps after the port and the pipe's flops 351 ps after it (243 ps of skew), the repair after CTS inserted 6,922 hold buffers at 2,478 endpoints, and after global routing 1,227 endpoints still missed hold by up to 352.9 ps (TNS -186.3 ns), at the data pins of the table macros and the address pins of the lookup copy. With the hold-buffer hook and macro halos of 4 um, a run stopped after global routing needed 7,632 hold buffers after CTS, routed globally without overflow and then had no setup or hold violation (worst setup slack +2.8 ps, hold +22.5 ps). The run to the end is still to be made | `make pnr PNR_UNITS=vy_track` |
 
-The tracker meets its budgets of cells, tables and lookup rate and its setup timing,
-but its synthesized netlist misses hold at the fast corner. Every case passes, and its
-netlist passes both gate-level checks. Its layout was not run to the
+The tracker meets its budgets of clock, cells, tables and lookup rate, every case
+passes, and its netlist passes both gate-level checks. Its layout was not run to the
 end. Its tracking quality misses 9
 of the 18 targets of the Tracker specification, after the run-midpoint estimator and
 the fitted valley that replaced it (see the known issues).
@@ -570,12 +569,6 @@ the fitted valley that replaced it (see the known issues).
   -112 or below (or 111 or above) at step 2 is never moved again. The Tracker
   interface leaves it to firmware to keep its limits and table writes inside that
   range, and the lookup is unchanged.
-- `make synth SYNTH_TOP=vy_track` fails, and plain `make synth` with it, because the
-  tracker's netlist misses hold at the fast corner by 1.4 ps. Every endpoint that
-  misses is a data pin of the two `fakeregfile_128x64` macros of the previous-strobe
-  buffer in `vy_track_sense`, fed straight from a flop of the beat register whose
-  clock-to-output delay (48.6 ps on the worst path) is under the macro's hold time of
-  50 ps. Synthesis inserts no hold buffers on these nets.
 - The tracker has not been laid out to the end, so the release of its reset is timed
   nowhere after placement. Its first run (see the results) shows a clock tree that
   reaches the 50 macros about 240 ps later than the flops that write them, which
