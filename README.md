@@ -101,7 +101,9 @@ parts in parallel, `vy_cnp_lane` and `vy_vnp_lane` once each and the top with th
 lanes as black boxes. Each block's linked netlist is timed at 425 MHz, setup at the
 slow corner and hold at the fast corner, and the target fails on negative slack of
 either in any block. `make pnr` runs the stock OpenROAD flow to a routed layout for
-each unit in `PNR_UNITS` from the one `syn/config.mk` and `syn/constraint.sdc`, and
+each unit in `PNR_UNITS` from the one `syn/config.mk` and `syn/constraint.sdc`: the
+decoder, which is past 40,000 cells, by the 19 units listed under the results, and the
+tracker whole. It
 checks routing, router DRC, setup and hold slack and the recovery and removal of
 `rst_ni` at the WC and BC corners. It fails as well when the layout was timed under
 other constraints than these: a clock other than `clk` at 2,353 ps on `clk_i` (and,
@@ -115,7 +117,8 @@ arrives with the design's clock tree, and the two sides of each net between unit
 up to the period: 50 % each, or a share of the period for each unit along a chain of
 combinational paths through several units (checked by `make budget-check`, below).
 The units of `vy_mem` feed thousands of macro or flop pins straight from their ports,
-so their hold repairs may insert more buffers than the flow's stock limit
+and every output of `vy_cnp_lane_pipe` and `vy_ingest_strobe` needs a hold buffer or
+two, so their hold repairs may insert more buffers than the flow's stock limit
 (`syn/hold_buffers.tcl`). It also prints each
 layout's cells, die area, the hold buffers the flow inserted, the clock tree latency
 from the CTS report, flow run time and the peak memory of its largest step, the
@@ -205,7 +208,7 @@ same RTL.
 | `vy_ingest_strobe` (strobe collection, strobe-count memory and conversion control of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.1 ps: 6,325 cells and 6 macros on 7,667 um2 at 32 % utilization, 0 unrouted nets, 0 router DRC violations, 484 hold buffers, setup +19.3 ps (WC) and +245.4 ps (BC), hold +58.2 ps (WC) and -3.1 ps (BC), recovery of `rst_ni` +999.5 and +1,018.3 ps, removal +121.9 and +185.3 ps, clock tree 177.1 to 227.2 ps at WC, 9 minutes, 3.7 GiB. The miss is at the output `chw_valid_o`, launched straight from a flop on a BC tree of 95 ps, so it changes 151.9 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by the same 3.1 ps there | `make pnr PNR_UNITS=vy_ingest_strobe` |
 | `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the first layout of its current RTL: 34,523 cells on a 10,761 um2 die at 43 % utilization, 0 unrouted nets, 0 router DRC violations, 330 hold buffers, setup +28.3 ps (WC) and +210.3 ps (BC), hold +77.6 ps (WC) and +20.1 ps (BC), recovery of `rst_ni` +842.9 and +947.0 ps, removal +121.2 and +166.6 ps, clock tree 272.4 to 311.8 ps at WC, 80 minutes (59 of detailed routing on 4 threads), 10.5 GiB. The worst setup path runs from `cfg_i` to `event_o[6]`, the ended-job event | `make pnr PNR_UNITS=vy_rrc` |
 | `vy_ecn` (one ECN of the check-node lane, with its selector) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 14,967 cells on a 3,946 um2 die at 50 % utilization, 0 unrouted nets, 0 router DRC violations, 118 hold buffers, setup +286.7 ps (WC) and +484.9 ps (BC), hold +46.3 ps (WC) and +2.1 ps (BC), recovery of `rst_ni` +1,158.8 and +1,100.3 ps, removal +108.8 and +172.9 ps, clock tree 155.7 to 193.7 ps at WC, 35 minutes, 7.3 GiB, with AO221 and AO32 left out. The first attempt, with the stock hold repair, routed clean as well and missed hold at BC by 18.2 ps | `make pnr PNR_UNITS=vy_ecn` |
-| `vy_cnp_lane_pipe` (the lane's own logic: entry multiply, delay lines, buffer controls and macros, exit divide) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.9 ps at best: 4,827 cells and 4 macros on 5,095 um2, 0 unrouted nets, 0 router DRC violations, 157 hold buffers, setup +180.7 ps (WC) and +222.9 ps (BC), hold +40.3 ps (WC) and -3.9 ps (BC), recovery of `rst_ni` +1,009.9 and +1,033.5 ps, removal +135.6 and +194.4 ps, clock tree 147.1 to 193.4 ps at WC, 11 minutes, 3.1 GiB. The miss is at the output `fwd_ecn_b_o`, launched straight from a flop on a BC tree of 84 ps, so it changes 151.1 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by 21.2 ps | `make pnr PNR_UNITS=vy_cnp_lane_pipe` |
+| `vy_cnp_lane_pipe` (the lane's own logic: entry multiply, delay lines, buffer controls and macros, exit divide) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass, with a hold margin of 40 ps and the hold-buffer limit of the `vy_mem` units: 5,894 cells and 4 macros on 5,095 um2, 0 unrouted nets, 0 router DRC violations, 185 hold buffers, setup +148.9 ps (WC) and +214.6 ps (BC), hold +57.8 ps (WC) and +17.3 ps (BC), recovery of `rst_ni` +1,010.2 and +1,033.5 ps, removal +135.9 and +194.0 ps, clock tree 147.1 to 193.4 ps at WC, 24 minutes on 2 threads beside another layout, 3.2 GiB. Its outputs leave flops on a short tree and are held against the fixed 155 ps of the port clock. The routed tree at BC reaches those flops about 25 ps earlier than the placement estimate the repair after CTS worked on (83.9 against 109.1 ps at `fwd_ecn_b_o[13]`), so the two earlier attempts, with the stock repair and with a margin of 20 ps, missed hold at BC at that output by 21.2 and 3.9 ps. A run at a margin of 40 ps with the stock limit stopped at CTS when the repair reached that limit with 909 buffers | `make pnr PNR_UNITS=vy_cnp_lane_pipe` |
 | `vy_mem_bank` (the memories of one bank of `vy_mem`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 4,673 cells and 11 macros on an 11,893 um2 die at 37 % utilization, 0 unrouted nets, 0 router DRC violations, 1,084 hold buffers, setup +157.3 ps (WC) and +240.2 ps (BC), hold +48.9 ps (WC) and +47.5 ps (BC), clock tree 200.7 to 207.7 ps at WC, 17 minutes, 4.3 GiB. It has no flop with an asynchronous clear, so no recovery or removal check. The macro data pins fed straight from the inputs need chains of hold buffers, so its repairs may insert more than the stock fifth of the instances (`syn/hold_buffers.tcl`). The first attempt stopped at clock tree synthesis, where the repair reached that limit with 720 buffers and -99.8 ps left | `make pnr PNR_UNITS=vy_mem_bank` |
 | `vy_sched` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 22,016 cells and 14 macros on a 16,758 um2 die at 42 % utilization, 0 unrouted nets, 0 router DRC violations, 714 hold buffers, setup +98.2 ps (WC) and +261.9 ps (BC), hold +63.3 ps (WC) and +20.3 ps (BC), recovery of `rst_ni` +1,050.1 and +1,056.1 ps, removal +108.4 and +158.3 ps, clock tree 286.4 to 353.1 ps at WC, 31 minutes, 8.7 GiB | `make pnr PNR_UNITS=vy_sched` |
 | `vy_mem_pipe` (the addressing and delay lines of `vy_mem`) on a 130 um square die | routed, no DRC, no negative slack at WC and BC | pass: 43,754 cells on 16,900 um2 at 41 % utilization, 0 unrouted nets, 0 router DRC violations, 12,190 hold buffers at the flops fed from its ports, setup +126.7 ps (WC) and +265.8 ps (BC), hold +72.8 ps (WC) and +29.5 ps (BC), recovery of `rst_ni` +1,089.4 and +1,082.8 ps, removal +121.7 and +157.4 ps, clock tree 321.3 to 369.3 ps at WC, 73 minutes of flow steps and 13.7 GiB. Its detailed routing was killed once at 13.8 GiB, when the machine ran out of memory beside another layout, and the run went on from its global routing. The 49 minutes of the killed routing are not in that time. Two earlier runs were stopped in detailed routing | `make pnr PNR_UNITS=vy_mem_pipe` |
