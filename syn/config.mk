@@ -200,22 +200,23 @@ endif
 
 # The tracker laid out whole. Its ports meet the board, and the SDC already gives
 # vy_track the constraints of a whole block.
-# The 50 register-file macros take about 14,000 um2 of its 16,500, and with halos of
-# 2 um they would cover 70 % of a core at 50 % utilization. At 30 % they cover about
-# 42 %, which leaves the macro placer room to tile them in rows as in vy_synd_dec.
+# Its 50 register-file macros take about 14,000 um2 of its 17,400. With halos of 2 um
+# the macro placer tiled them edge to edge, so the buffers of their clock pins sat
+# behind up to 180 ps of wire at BC and global routing kept an overflow near the pins.
+# At 30 % utilization with halos of 4 um the die was 245 um across, global routing
+# came to 980 mm of wire, and detailed routing ran out of the 24 GiB of this machine
+# in its first pass. At 40 % with halos of 3 um the macros and their halos cover about
+# 65 % of the core, a channel of rows is left between neighbours, and the wire is
+# 580 mm.
 #
 # The board holds the inputs for 5 % of the period against a clock tree of about
 # 330 ps at BC, and the tree reaches the macros' clock pins (25 fF each) up to 170 ps
-# after the flops that write them. The repair after CTS needs about 7,600 hold
-# buffers, more than the stock fifth of the instances, so the tracker takes the hook
-# of the vy_mem units.
-# With halos of 2 um the macros were tiled edge to edge with no rows between them,
-# so the buffers of their clock pins sat behind up to 180 ps of wire at BC, and after
-# the hold repair global routing kept an overflow near the pins after 30 iterations.
-# Halos of 4 um leave a channel of rows beside every macro and cover 58 % of the core.
+# after the flops that write them. The repair after CTS needs over 6,000 hold buffers,
+# more than the stock fifth of the instances, so the tracker takes the hook of the
+# vy_mem units.
 ifeq ($(DESIGN_NAME),vy_track)
-export CORE_UTILIZATION = 30
-export MACRO_PLACE_HALO = 4 4
+export CORE_UTILIZATION = 40
+export MACRO_PLACE_HALO = 3 3
 export PRE_CTS_TCL          = $(VY_HOLD_BUFFERS)
 export PRE_GLOBAL_ROUTE_TCL = $(VY_HOLD_BUFFERS)
 endif

@@ -160,8 +160,9 @@ fits in it.
 
 The figures of `make lint`, `elab`, `test`, `coverage`, `formal` and `mutants` below
 come from one `.ci/run` on the RTL and testbenches of this release, and only the
-documents changed after it. `make synth SYNTH_TOP=vy_nbldpc` and `make gate` ran on the
-same RTL.
+documents changed after it. `make synth` ran on the same RTL. `make gate` ran on the
+decoder's netlist of an earlier run of the same decoder RTL, and `make gate-track` on
+the tracker's netlist of this RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -192,7 +193,7 @@ same RTL.
 | lint, elab and test alone | about ten minutes | lint and elab not measured alone. The four test suites ran side by side on coverage builds in the `.ci/run` above, the longest, the top-level cases, in 626 s. `make test COVERAGE=1 JOBS=2` from an empty compiler cache took 18.1 minutes and 2,718 s of CPU time (2,663 s user, 54 s system) with the model scripts forked from one warm process, at a load of 5 to 13, against 38.0 minutes and 3,812 s (3,720 s user, 92 s system) with one process per script, at a load of about 20, both with 623 of 623 passing and the same coverage. Run back to back at the same load, the 115 generators and 87 job-flow checks took 253 s of CPU time forked and 1,036 s as processes of their own, with the same vector files and verdicts | `make test` |
 | size of the RTL | 7,000 to 9,500 lines, a guide only | 9,904 lines of SystemVerilog in `rtl/` outside `rtl/track`, above the guide, mostly because the six instances of `vy_rrc_job` in `vy_rrc` each list their 25 ports, and 2,544 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 14,127 to 14,613 in the lanes (8,409 to 8,853 without the selector), and 14,567 for `vy_ecn` synthesized alone as its layout unit | `make synth` |
-| cells of the whole design | 0.7 to 1 million | 1,337,861 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). The whole run took 23 minutes and 5.3 GiB beside a layout | `make synth SYNTH_TOP=vy_nbldpc` |
+| cells of the whole design | 0.7 to 1 million | 1,337,861 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). Plain `make synth` took 21 minutes for both blocks and 5.3 GiB, beside two layouts | `make synth` |
 | macros | about 280 register files and 32 RAMs | 305 `fakeregfile_128x64` (177 in the top, 4 in each lane) and 32 `fakeram_256x64` | `make synth` |
 | slack of the synthesized design at 425 MHz before placement, setup at the slow corner and hold at the fast corner | at least 0 | met: setup +265.3 ps (TNS 0) and hold +1.4 ps (TNS 0) | `make synth` |
 | synthesized netlist leaves reset from X with every control output known (Icarus, lanes as X stand-ins) | pass | pass | `make gate-reset-top` |
@@ -205,7 +206,7 @@ same RTL.
 | `vy_regs` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt, with a hold margin of 40 ps: 9,751 cells and 5 macros on a 4,603 um2 die at 56 % utilization, 0 unrouted nets, 0 router DRC violations, 417 hold buffers, setup +37.3 ps (WC) and +204.8 ps (BC), hold +57.2 ps (WC) and +19.6 ps (BC), recovery of `rst_ni` +688.1 and +847.9 ps, removal +117.4 and +184.0 ps, clock tree 146.3 to 178.8 ps at WC, 17 minutes, 4.3 GiB. The first attempt, with the margin of 20 ps, missed hold at BC by 0.4 ps at a macro pin of the register table | `make pnr PNR_UNITS=vy_regs` |
 | `vy_sel6of16` (the lane selector of `vy_ingest`, `W` = 6) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass: 6,430 cells on 1,702 um2, 0 unrouted nets, 0 router DRC violations, 86 hold buffers, setup +564.7 ps (WC) and +779.5 ps (BC), hold +76.4 ps (WC) and +8.0 ps (BC), clock tree 143.2 to 167.4 ps at WC, 10 minutes, 2.8 GiB. It has no flop with an asynchronous clear, so no recovery or removal check | `make pnr PNR_UNITS=vy_sel6of16` |
 | `vy_ingest_llr` (the LLR conversion of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt, with a hold margin of 40 ps: 27,865 cells on a 6,193 um2 die at 56 % utilization, 0 unrouted nets, 0 router DRC violations, 1,198 hold buffers, setup +484.6 ps (WC) and +763.0 ps (BC), hold +79.9 ps (WC) and +12.3 ps (BC), clock tree 202.1 to 241.2 ps at WC, 48 minutes, 7.0 GiB. It has no flop with an asynchronous clear, so no recovery or removal check. The first attempt, with the margin of 20 ps, missed hold at BC by 2.3 ps between two flops of the conversion | `make pnr PNR_UNITS=vy_ingest_llr` |
-| `vy_ingest_strobe` (strobe collection, strobe-count memory and conversion control of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | missed hold at BC in both attempts, by 3.1 ps: 6,325 cells and 6 macros on 7,667 um2 at 32 % utilization, 0 unrouted nets, 0 router DRC violations, 484 hold buffers, setup +19.3 ps (WC) and +245.4 ps (BC), hold +58.2 ps (WC) and -3.1 ps (BC), recovery of `rst_ni` +999.5 and +1,018.3 ps, removal +121.9 and +185.3 ps, clock tree 177.1 to 227.2 ps at WC, 9 minutes, 3.7 GiB. The miss is at the output `chw_valid_o`, launched straight from a flop on a BC tree of 95 ps, so it changes 151.9 ps after the edge against the 155 ps of the port clock. The first attempt, with the stock hold repair, missed by the same 3.1 ps there | `make pnr PNR_UNITS=vy_ingest_strobe` |
+| `vy_ingest_strobe` (strobe collection, strobe-count memory and conversion control of `vy_ingest`) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass, with a hold margin of 40 ps and the hold-buffer limit of the `vy_mem` units: 6,693 cells and 6 macros on 7,667 um2 at 33 % utilization, 0 unrouted nets, 0 router DRC violations, 852 hold buffers, setup +18.8 ps (WC) and +246.4 ps (BC), hold +86.6 ps (WC) and +12.0 ps (BC), recovery of `rst_ni` +1,003.8 and +1,019.6 ps, removal +119.4 and +183.5 ps, clock tree 177.1 to 227.2 ps at WC, 25 minutes on 2 threads beside another layout, 3.5 GiB. The worst setup path runs from `job_expect_i` to `ev_o`, through the unit. The two earlier attempts, with the stock repair and with a margin of 20 ps, missed hold at BC by 3.1 ps at the output `chw_valid_o`, launched straight from a flop on a BC tree of 95 ps against the 155 ps of the port clock | `make pnr PNR_UNITS=vy_ingest_strobe` |
 | `vy_rrc` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the first layout of its current RTL: 34,523 cells on a 10,761 um2 die at 43 % utilization, 0 unrouted nets, 0 router DRC violations, 330 hold buffers, setup +28.3 ps (WC) and +210.3 ps (BC), hold +77.6 ps (WC) and +20.1 ps (BC), recovery of `rst_ni` +842.9 and +947.0 ps, removal +121.2 and +166.6 ps, clock tree 272.4 to 311.8 ps at WC, 80 minutes (59 of detailed routing on 4 threads), 10.5 GiB. The worst setup path runs from `cfg_i` to `event_o[6]`, the ended-job event | `make pnr PNR_UNITS=vy_rrc` |
 | `vy_ecn` (one ECN of the check-node lane, with its selector) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 14,967 cells on a 3,946 um2 die at 50 % utilization, 0 unrouted nets, 0 router DRC violations, 118 hold buffers, setup +286.7 ps (WC) and +484.9 ps (BC), hold +46.3 ps (WC) and +2.1 ps (BC), recovery of `rst_ni` +1,158.8 and +1,100.3 ps, removal +108.8 and +172.9 ps, clock tree 155.7 to 193.7 ps at WC, 35 minutes, 7.3 GiB, with AO221 and AO32 left out. The first attempt, with the stock hold repair, routed clean as well and missed hold at BC by 18.2 ps | `make pnr PNR_UNITS=vy_ecn` |
 | `vy_cnp_lane_pipe` (the lane's own logic: entry multiply, delay lines, buffer controls and macros, exit divide) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass, with a hold margin of 40 ps and the hold-buffer limit of the `vy_mem` units: 5,894 cells and 4 macros on 5,095 um2, 0 unrouted nets, 0 router DRC violations, 185 hold buffers, setup +148.9 ps (WC) and +214.6 ps (BC), hold +57.8 ps (WC) and +17.3 ps (BC), recovery of `rst_ni` +1,010.2 and +1,033.5 ps, removal +135.9 and +194.0 ps, clock tree 147.1 to 193.4 ps at WC, 24 minutes on 2 threads beside another layout, 3.2 GiB. Its outputs leave flops on a short tree and are held against the fixed 155 ps of the port clock. The routed tree at BC reaches those flops about 25 ps earlier than the placement estimate the repair after CTS worked on (83.9 against 109.1 ps at `fwd_ecn_b_o[13]`), so the two earlier attempts, with the stock repair and with a margin of 20 ps, missed hold at BC at that output by 21.2 and 3.9 ps. A run at a margin of 40 ps with the stock limit stopped at CTS when the repair reached that limit with 909 buffers | `make pnr PNR_UNITS=vy_cnp_lane_pipe` |
@@ -345,7 +346,8 @@ the fitted valley that replaced it (see the known issues).
   laid out under these budgets.
   The virtual clock of the unit ports has one source latency, 155 ps, between the
   trees of the units at WC and at BC, so a unit whose own tree is shorter launches its
-  outputs before the edge its neighbours assume (`vy_cnp_lane_pipe` below), and with a
+  outputs before the edge its neighbours assume and must hold them with its own hold
+  buffers (`vy_cnp_lane_pipe` and `vy_ingest_strobe`), and with a
   minimum input delay of 0 an input that feeds a macro directly must be held by the
   unit's own repair, with chains of hold buffers (1,084 in `vy_mem_bank`). The chains of
   combinational paths through several units were traced by hand and are checked
