@@ -176,12 +176,14 @@ S1   A unit laid out alone times its ports         medium    The ports of a unit
      against the ideal clock, while its flops and            virtual clock whose source latency stands     PNR_UNITS
      macros see a tree 200 to 250 ps late. Every             for the tree, 155 ps, between its insertion
      port that reaches a flop or macro pin                   at WC and at BC. The whole blocks keep the
-     directly needs a chain of hold buffers                  real clock. With the WC figure alone
-     (18,316 in vy_mem_pipe) that the design                 (225 ps) an output of vy_mem_bank launched
-     would never build, and at the flow's buffer             on the faster BC tree missed hold by
-     limit hold still fails at CTS.                          14.3 ps. The small units still miss hold
-                                                             at their outputs, which the known issues
-                                                             list. With the minimum input delay of 0 of
+     directly needs a chain of hold buffers                  real clock. With the WC figure alone (225
+     (18,316 in vy_mem_pipe) that the design                 ps) an output of vy_mem_bank launched on the
+     would never build, and at the flow's buffer             faster BC tree missed hold by 14.3 ps. The
+     limit hold still fails at CTS.                          routed BC tree reaches the output flops of
+                                                             vy_cnp_lane_pipe and vy_ingest_strobe about
+                                                             25 ps earlier than the estimate the repair
+                                                             works on, so those two repair to a margin of
+                                                             40 ps. With the minimum input delay of 0 of
                                                              row S3 the macro pins of vy_mem_bank need
                                                              1,084 hold buffers, so the units of vy_mem
                                                              let the repair insert more than its stock
@@ -212,6 +214,15 @@ S5   The chains of the port budgets were traced    high      make budget-check t
      40 % of dec_end_valid_o, a path of 1.1                  arrives at 60 % with the rest of the end
      periods that both layouts passed.                       decision, and vy_synd_dec was laid out
                                                              again.
+S6   vy_track at 30 % utilization with macro       medium    The tracker is laid out at 40 % with halos    make pnr PNR_UNITS=vy_track
+     halos of 4 um had a die 245 um across and               of 3 um. Its global wiring is 580 mm and the
+     980 mm of global wiring, and its detailed               layout peaks at 18.4 GiB.
+     routing ran out of 24 GiB in its first pass.
+S7   The layout check passed a layout timed with   high      syn/pnr_sta.tcl reports the clocks, the       the check on the layouts of
+     another clock period, an extra clock, a port            delays of every port, the check_setup lists   vy_synd_out and vy_cnp_lane_pipe
+     without a minimum or maximum delay, or                  and the nets without parasitics, and          and on broken copies of their
+     placement estimates instead of the routed               syn/check_pnr.py fails on any of them.        SDC and SPEF
+     parasitics.
 ===  ============================================  ========  ============================================  ==============================
 
 Tracker review

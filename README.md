@@ -124,7 +124,8 @@ layout's cells, die area, the hold buffers the flow inserted, the clock tree lat
 from the CTS report, flow run time and the peak memory of its largest step, the
 worst path of any check that misses and the router's violations by type and layer.
 `python3 syn/check_pnr.py --drc REPORT UNIT` sums up a DRC report of a layout still
-routing. A layout can take 12 GB, so run the units one at a time. `make gate`
+routing. `vy_rotate` takes 19.7 GiB and `vy_track` 18.4 GiB, so the units run one at a
+time, and `vy_rotate` on at most 6 threads. `make gate`
 runs the smoke case on the decoder's netlist, which `make synth` leaves in
 `build/synth_vy_nbldpc`, then a step-2 read on the default profile and soft steps on
 the worn profile (`make gate-soft`), and checks in Icarus Verilog 13 that the top
@@ -221,12 +222,13 @@ the tracker's netlist of this RTL.
 | `vy_synd_prod` placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt, with a hold margin of 40 ps: 23,593 cells on a 5,285 um2 die at 56 % utilization, 0 unrouted nets, 0 router DRC violations, 2,939 hold buffers, setup +293.0 ps (WC) and +463.9 ps (BC), hold +76.8 ps (WC) and +13.5 ps (BC), recovery of `rst_ni` +1,174.5 and +1,107.8 ps, removal +97.2 and +168.6 ps, clock tree 185.4 to 212.8 ps at WC, 48 minutes, 6.6 GiB. The first attempt, with the margin of 20 ps, missed hold at BC by 2.1 ps between two flops of its hold register | `make pnr PNR_UNITS=vy_synd_prod` |
 | `vy_vnp_seq` (the delay lines of `vy_vnp` and its lane controls) placed and routed alone | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 3,481 cells on a 1,006 um2 die, 0 unrouted nets, 0 router DRC violations, 192 hold buffers, setup +135.2 ps (WC) and +189.3 ps (BC), hold +40.6 ps (WC) and +10.8 ps (BC), recovery of `rst_ni` +1,113.6 and +1,072.3 ps, removal +144.1 and +207.7 ps, clock tree 130.5 to 146.9 ps at WC, 5 minutes, 2.0 GiB. The first attempt, with the stock hold repair, missed hold at BC by 11.5 ps at a flop output | `make pnr PNR_UNITS=vy_vnp_seq` |
 | `vy_cnp_seq` (the sequencer of `vy_cnp` and its lane controls) placed and routed alone on a 32 um square die | routed, no DRC, no negative slack at WC and BC | pass on the second attempt: 2,656 cells on 1,024 um2, 0 unrouted nets, 0 router DRC violations, 71 hold buffers, setup +37.9 ps (WC) and +308.6 ps (BC), hold +57.1 ps (WC) and +5.5 ps (BC), recovery of `rst_ni` +925.9 and +983.1 ps, removal +168.8 and +212.1 ps, clock tree 118.4 to 130.8 ps at WC, 5 minutes, 1.9 GiB. The first attempt missed setup at WC by 73.5 ps from `v2c_valid_i` to the exit coefficient, with the net split 67/33, and hold at BC by 16.0 ps. The split is now 60/40 | `make pnr PNR_UNITS=vy_cnp_seq` |
-| every unit of `PNR_UNITS` placed and routed | routed, no DRC, no negative slack at WC and BC | not passed. Under the unit budgets of `syn/constraint.sdc`, 17 of the 19 units route clean with no negative slack at WC and BC: `vy_rrc`, `vy_synd_out`, `vy_cnp_seq`, `vy_vnp_seq`, `vy_ecn`, `vy_vnp_lane`, `vy_sel6of16`, `vy_ingest_llr`, `vy_synd_dec`, `vy_synd_acc`, `vy_synd_prod`, `vy_sched`, `vy_mem_bank`, `vy_mem_pipe`, `vy_rotate`, `vy_rotate_write` and `vy_regs`. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC by 3.9 and 3.1 ps after two attempts each | `make pnr` |
+| every unit of `PNR_UNITS` placed and routed, the decoder by its 19 units and the tracker whole | routed, no DRC, no negative slack at WC and BC | all 20 pass, run one at a time: the 19 units of the decoder (rows above) and `vy_track`. `vy_cnp_lane_pipe`, `vy_ingest_strobe` and `vy_track` were laid out on the final RTL, settings and checks. The other 17 were laid out on the same RTL and settings before the check of clocks, port delays, unconstrained endpoints and parasitics joined `syn/pnr_sta.tcl`, and were not laid out again. Plain `make pnr` was not run from end to end, and its steps add up to about 14 hours | `make pnr` |
 
 The design is larger than planned. The whole design was synthesized on its final
 RTL, and on that netlist the smoke case, a step-2 read on the default profile and soft
 steps on the worn profile pass bit-exact with zero latency deviation, and the reset
-checks pass. `make pnr` does not pass (see the last row and the known issues). The
+checks pass. Every layout unit of `make pnr` passes, 17 of them from layouts made
+before its last check was added (see the last row and the known issues). The
 selector proof at 16 candidates does not finish.
 
 ## Read-reference tracker
@@ -304,11 +306,11 @@ decoder's. The tracker's cases are in `dv/tests/cases/track`.
 | tracking-quality run | none | 9 of 18 targets missed, 62.8 s on 3 jobs | `make track-quality` |
 | netlist leaves reset from X with every control output known, through the reset sweep and the first access on every port | pass | pass, 2,089 cycles through the sweep and 137 cycles of accesses after it, 0 errors | `make gate-track-reset` |
 | a tracker case on the synthesized netlist | pass | `full_load_lookups` passes against the model, 6,300 cycles | `make gate-track-smoke` |
-| `vy_track` placed and routed whole, with the board-facing port constraints | routed, no DRC, no negative slack at WC and BC | not run to the end. Both runs, at 30 % utilization, were stopped in the hold repair after global routing, so they give no figure. The second, on the same settings, built the same clock tree and was stopped at -308 ps of hold (TNS -145 ns) after 100 passes of that repair. In the first, its clock tree reached the main-table macros 597 ps after the port and the pipe's flops 351 ps after it (243 ps of skew), the repair after CTS inserted 6,922 hold buffers at 2,478 endpoints, and after global routing 1,227 endpoints still missed hold by up to 352.9 ps (TNS -186.3 ns), at the data pins of the table macros and the address pins of the lookup copy. With the hold-buffer hook and macro halos of 4 um, a run stopped after global routing needed 7,632 hold buffers after CTS, routed globally without overflow and then had no setup or hold violation (worst setup slack +2.8 ps, hold +22.5 ps). The run to the end is still to be made | `make pnr PNR_UNITS=vy_track` |
+| `vy_track` placed and routed whole, with the board-facing port constraints | routed, no DRC, no negative slack at WC and BC | pass on the final RTL, at 40 % utilization with macro halos of 3 um: 58,741 cells and 50 macros on a 44,964 um2 die, 0 unrouted nets, 0 router DRC violations, 6,431 hold buffers, setup +251.1 ps (WC) and +641.7 ps (BC), hold +57.0 ps (WC) and +22.7 ps (BC), recovery of `rst_ni` +728.5 and +1,243.9 ps, removal +168.4 and +89.5 ps, clock tree 317.6 to 508.1 ps at WC, 105 minutes of flow steps on 4 threads (82 of detailed routing), 18.4 GiB. The worst setup path runs from `rst_ni` to `s_axil_awready_o`. Two runs at 30 % utilization with halos of 4 um, on a 245 um die with 980 mm of global wiring, passed global routing (setup +17.8 ps, hold +20.1 ps) but ran out of the machine's 24 GiB in the first pass of detailed routing: on 4 threads the router was killed at 24.3 GB, and on 2 threads it reached the same size and stalled, and was stopped after 85 minutes. Earlier runs at 30 % with halos of 2 um were stopped in the hold repair after global routing | `make pnr PNR_UNITS=vy_track` |
 
 The tracker meets its budgets of clock, cells, tables and lookup rate, every case
-passes, and its netlist passes both gate-level checks. Its layout was not run to the
-end. Its tracking quality misses 9
+passes, its netlist passes both gate-level checks, and its layout passes. Its tracking
+quality misses 9
 of the 18 targets of the Tracker specification, after the run-midpoint estimator and
 the fitted valley that replaced it (see the known issues).
 
@@ -323,18 +325,24 @@ the fitted valley that replaced it (see the known issues).
 - The write mask of `fakeregfile_128x64` is driven active high, as the simulation
   model reads it. Neither the LEF nor the Liberty file of the platform states its
   polarity.
-- Place and route misses for part of the design, after two attempts at each unit that
-  missed. The units past the 40,000 cells a
-  layout takes in the memory of this machine are laid out by their submodules:
+- The decoder is laid out by its units, because it is past 40,000 cells:
   `vy_cnp` by `vy_ecn`, `vy_cnp_lane_pipe` and its sequencer `vy_cnp_seq`, `vy_vnp` by
   its lane and its sequencer `vy_vnp_seq`, `vy_ingest` by its lane selector and its two
   submodules, `vy_mem` by one bank, `vy_mem_pipe` and its two rotators, and `vy_synd`
   by its four submodules, so every cell of the design belongs to some layout unit.
-  Under the unit budgets of `syn/constraint.sdc` 17 of the 19 units route clean with
-  no negative slack. `vy_cnp_lane_pipe` and `vy_ingest_strobe` miss hold at BC by
-  3.9 and 3.1 ps after two attempts each, at outputs launched straight from a flop on
-  a tree shorter than the port clock's 155 ps. The read rotator `vy_rotate` passes,
-  but its layout takes 19.7 GiB, so on this machine it must run alone.
+  Every unit and the tracker pass, but 17 of the decoder's units were not laid out
+  again after the check of clocks, port delays, unconstrained endpoints and parasitics
+  joined `syn/pnr_sta.tcl`. The constraint part of that check passes on the floorplan
+  of each of them, and their RTL and settings have not changed since their layouts.
+  They ran on 2 to 6 threads where plain `make pnr` takes one per core. A rerun of
+  `vy_cnp_lane_pipe` on its old settings on 2 threads gave the same hold miss, to the
+  0.1 ps and on the same output, as a run on 8, but no other unit was compared across
+  thread counts. `vy_rotate` and
+  `vy_track` take 19.7 and 18.4 GiB, so on this machine each must run alone.
+- The SDC sets no driving cell on the inputs and no load on the outputs, so every port
+  of every layout is timed with an ideal input slew and no output load. WC and BC are
+  timed on one extraction of the routed wires, and the router's DRC count is read
+  before the fill steps, which add no wires.
 - The port budgets of the layout units in `syn/constraint.sdc` rest on things that
   only a layout of the whole decoder would check, and none has been run. They leave
   nothing for the wires between units at the top. The ports of a unit that are ports
@@ -574,14 +582,10 @@ the fitted valley that replaced it (see the known issues).
   -112 or below (or 111 or above) at step 2 is never moved again. The Tracker
   interface leaves it to firmware to keep its limits and table writes inside that
   range, and the lookup is unchanged.
-- The tracker has not been laid out to the end, so the release of its reset is timed
-  nowhere after placement. Its first run (see the results) shows a clock tree that
-  reaches the 50 macros about 240 ps later than the flops that write them, which
-  leaves over a thousand hold endpoints for the repair after global routing. A second
-  run on the same settings built the same tree, inserted 6,922 hold buffers at CTS and
-  still had -308 ps of hold (TNS -145 ns) after 100 passes of the repair after global
-  routing, and was stopped there, so it gives no figure either. The clock tree
-  settings for the macros were not tried.
+- The tracker's layout needs 18.4 GiB, almost all of it in detailed routing, and at
+  30 % utilization it did not fit in the 24 GiB of this machine. Its clock tree reaches
+  the 50 macros up to 190 ps later than the flops that write them, so the repair after
+  CTS inserts about 6,400 hold buffers.
 - No tracker input is driven to X, because Verilator gives an explicit X one value for
   the whole run, so the cases drive a fresh random value on every idle payload and
   unused bit instead, and X spreading through the RTL is checked only on the netlist
