@@ -316,10 +316,10 @@ the fitted valley that replaced it (see the known issues).
 
 ## Known issues
 
-- The design is 1,337,811 cells in `make synth` against the planned 0.7 to 1 million.
+- The design is 1,337,861 cells in `make synth` against the planned 0.7 to 1 million.
   The 16 `vy_cnp_lane` instances take 745,040 (about 43,600 in their three ECNs with
   their selectors and 2,981 in the lane's own logic and buffer wrappers each), the 16
-  `vy_vnp_lane` 270,672 and the rest of the top 322,131, of which about 95,000 are the
+  `vy_vnp_lane` 270,672 and the rest of the top 322,149, of which about 95,000 are the
   sixteen lane selectors of `vy_ingest`. Before the storage of `vy_synd` and `vy_sched_tables` moved
   to RAM the design was 1,570,664 cells.
 - The write mask of `fakeregfile_128x64` is driven active high, as the simulation
