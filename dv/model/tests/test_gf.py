@@ -1,7 +1,6 @@
 import re
 from pathlib import Path
 
-import galois
 import numpy as np
 
 from vy_model import gf
@@ -18,7 +17,7 @@ def sv_table(name):
 
 
 def test_field_polynomial():
-    assert gf.GF16.irreducible_poly == galois.Poly.Str("x^4 + x + 1")
+    assert [int(c) for c in gf.GF16.irreducible_poly.coeffs] == [1, 0, 0, 1, 1]
     alpha = gf.GF16.primitive_element
     assert int(alpha) == 2
     assert int(alpha ** 4) == 0b0011

@@ -7,7 +7,7 @@ PRIMITIVE_POLY = "x^4 + x + 1"
 
 GF16 = galois.GF(2**4, irreducible_poly=PRIMITIVE_POLY)
 
-if GF16.irreducible_poly != galois.Poly.Str(PRIMITIVE_POLY, field=galois.GF(2)):
+if [int(c) for c in GF16.irreducible_poly.coeffs] != [1, 0, 0, 1, 1]:
     raise RuntimeError(f"galois built GF(16) on {GF16.irreducible_poly}")
 if not GF16.is_primitive_poly:
     raise RuntimeError("x^4 + x + 1 is not primitive in galois")
