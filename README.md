@@ -183,15 +183,15 @@ the tracker's netlist of this RTL.
 | unintended latch, combinational loop, undriven or multiply driven net | none | none in either block | `make elab` |
 | line and branch coverage of the RTL | 90 % each, every exclusion with a reason | lines 98.6 % (98.8 % with the listed waivers, each with its reason), branches 97.0 % (97.8 %), both blocks together; the decoder 99.5 % of lines and 98.5 % of branches, its units 94.9 to 100 % of lines and 94.9 to 100 % of branches, the tracker 95.9 % and 93.0 %. `make coverage` fails under 90 % in any unit or block | `make coverage` |
 | test-plan cover points hit | all | 34 of 34 of the decoder and 37 of 37 of the tracker | `make coverage` |
-| formal proofs, bounded ones with their depth | pass | 11 of 11 pass: 8 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out` with the run of status-only beats, the held end decision of `vy_sched_ctrl` against that run, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_sel6of16` at 7 candidates) in 153.6 s and `vy_rrc` in 89.0 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` (see the known issues) | `make formal` |
+| formal proofs, bounded ones with their depth | pass | 11 of 11 pass: 8 of the decoder (`vy_rrc`, `vy_regs`, channel pages and ready queue, `vy_synd_out` with the run of status-only beats, the held end decision of `vy_sched_ctrl` against that run, syndrome result to end decision, ECN invariants at full size against the selector contract, `vy_sel6of16` at 7 candidates) and 3 of the tracker, the longest (`vy_sel6of16` at 7 candidates) in 92.4 s and `vy_rrc` in 54.6 s. The selector at 16 candidates does not finish and is listed in `FORMAL_KNOWN_FAIL` (see the known issues) | `make formal` |
 | deliberate test mutants killed | 30 per block, half in control logic, at most 2 waived | 30 of 30 of the decoder (15 control, 15 datapath) and 30 of 30 of the tracker (15 control, 15 datapath), none waived | `make mutants` |
 | checker probes caught by the check they name | all | 17 of 17: 7 at the input port, p08 and p09 on the run of status-only beats, caught by the job-flow checker, and p10 to p17 on the held end decision, each caught by the assertion of `synd/held_end` that it names | `make mutants` |
-| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 9.5 minutes (572 s) for the 60 drawn mutants and the 17 probes, all 77 killed, with five builds at once and a peak of 2.7 GiB, within the `.ci/run` below. Parts of it measured on two cores at a load of about 20 (`JOBS=2`, `MUTANT_FLAGS="--only ..."`): rows t01 to t06 took 97 s of CPU time with the tracker builds at `-O0`, against 154 s at `-Os`, and rows m06, m25 and p05 took 390 s with the precompiled header for m06, against 434 s without, with the same kills | `make mutants` |
+| `make mutants` from an empty compiler cache | none of its own (part of `.ci/run`) | 7.5 minutes (450 s) for the 60 drawn mutants and the 17 probes, all 77 killed, with five builds at once and a peak of 2.8 GiB, within the `.ci/run` below. Parts of it measured on two cores at a load of about 20 (`JOBS=2`, `MUTANT_FLAGS="--only ..."`): rows t01 to t06 took 97 s of CPU time with the tracker builds at `-O0`, against 154 s at `-Os`, and rows m06, m25 and p05 took 390 s with the precompiled header for m06, against 434 s without, with the same kills | `make mutants` |
 | CPU time of the coverage build of `tb_top` | none | 676 s with clang at `-O1`, against 2,044 s with GCC at `-Os` (Verilator's default) and the same simulation speed, on 8 cores of the shared machine at a load of 15 to 40 | `make test` |
 | CPU time of one top-level mutant build | none | 34 s for m25 after the unchanged build filled the compiler cache (35 of its 39 compiler calls served from the cache), against 236 s for a whole build in eight groups with loops unrolled, on the shared machine. The generated C++ of m06, whose root header changes, compiles in 70 s with the precompiled header and 149 s without | `make mutants` |
 | `make formal` with `JOBS=2` | none | 5.2 minutes (313 s) wall and 550 s of CPU time (537 s user, 13 s system) for the 11 proofs, with `nice -n 10` on the shared 8-core machine at a load of about 20. Both tasks of the `vy_rrc` proof took 63 s of CPU time with the cover traces replayed by Yosys, against 367 s when the solver wrote them, run side by side with `sby -j 1` | `make formal` |
-| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | 25.5 minutes (1,531 s) of wall time and 165.3 minutes of CPU time (158.4 user, 6.9 system) on 8 cores with nothing else running, above the 150 minutes (see the known issues). No 2-core run has been tried | `.ci/run` |
-| lint, elab and test alone | about ten minutes | lint and elab not measured alone. The four test suites ran side by side on coverage builds in the `.ci/run` above, the longest, the top-level cases, in 626 s. `make test COVERAGE=1 JOBS=2` from an empty compiler cache took 18.1 minutes and 2,718 s of CPU time (2,663 s user, 54 s system) with the model scripts forked from one warm process, at a load of 5 to 13, against 38.0 minutes and 3,812 s (3,720 s user, 92 s system) with one process per script, at a load of about 20, both with 623 of 623 passing and the same coverage. Run back to back at the same load, the 115 generators and 87 job-flow checks took 253 s of CPU time forked and 1,036 s as processes of their own, with the same vector files and verdicts | `make test` |
+| `.ci/run` from a clean clone with an empty HOME | about half an hour on 8 cores, and under about 150 minutes of CPU time so that 2 cores finish within 120 minutes | 19.6 minutes (1,174 s) of wall time and 122.5 minutes of CPU time (115.8 user, 6.7 system) on 8 cores with nothing else running. The run before it took 165.3 minutes of CPU time on a slower day of the same machine. No 2-core run has been tried | `.ci/run` |
+| lint, elab and test alone | about ten minutes | lint and elab not measured alone. The four test suites ran side by side on coverage builds in the `.ci/run` above, the longest, the top-level cases, in 437 s. `make test COVERAGE=1 JOBS=2` from an empty compiler cache took 18.1 minutes and 2,718 s of CPU time (2,663 s user, 54 s system) with the model scripts forked from one warm process, at a load of 5 to 13, against 38.0 minutes and 3,812 s (3,720 s user, 92 s system) with one process per script, at a load of about 20, both with 623 of 623 passing and the same coverage. Run back to back at the same load, the 115 generators and 87 job-flow checks took 253 s of CPU time forked and 1,036 s as processes of their own, with the same vector files and verdicts | `make test` |
 | size of the RTL | 7,000 to 9,500 lines, a guide only | 9,904 lines of SystemVerilog in `rtl/` outside `rtl/track`, above the guide, mostly because the six instances of `vy_rrc_job` in `vy_rrc` each list their 25 ports, and 2,544 in the tracker's `rtl/track` | none |
 | cells of one ECN, with its selector | about 10,000 | 14,127 to 14,613 in the lanes (8,409 to 8,853 without the selector), and 14,567 for `vy_ecn` synthesized alone as its layout unit | `make synth` |
 | cells of the whole design | 0.7 to 1 million | 1,337,861 cells, 280,560 um2 of cells and macros, above the target (1,570,664 before the storage of `vy_synd` and `vy_sched_tables` moved to RAM). Plain `make synth` took 21 minutes for both blocks and 5.3 GiB, beside two layouts | `make synth` |
@@ -380,10 +380,13 @@ the fitted valley that replaced it (see the known issues).
   launches its other bits with 25 % where 33 or 50 % is due, and `rd_edge_o` of
   `vy_mem_pipe`, `ret_o` of `vy_sched` and `v2c_edge_o` of `vy_vnp_seq` with 33 % where
   50 % is due. The layouts of the units are checked against these shares as they are.
-- `.ci/run` took 165.3 minutes of CPU time, above the 150 minutes at which 2 cores
-  would finish it within 120 minutes, so a 2-core machine may not finish it in time.
-  In that run the selector proof took 153.6 s, where it has taken 112.9 s on the same
-  machine, so the machine ran slowly then. No part of the run has been cut to fit.
+- `.ci/run` took 122.5 minutes of CPU time in its last run, but 165.3 minutes in the
+  run before it on the same machine, whose speed varies by a third from day to day.
+  Above 150 minutes a 2-core machine may not finish it within 120 minutes, and no
+  2-core run has been tried. No part of the run has been cut to fit.
+- `.ci/run` installs the newest `galois`, `pytest` and NumPy, so a later release can
+  change what the model sees. The model reads only the field's tables and its
+  polynomial's coefficients from `galois`.
 - `vy_rrc` meets setup at WC by only 28.3 ps, from `cfg_i` to the ended-job event
   `event_o[6]`. The event is a segment of the abort chain, which runs from `vy_regs`
   through `vy_rrc`, `vy_sched` and `vy_rrc` again to `vy_regs` or `vy_ingest_strobe`
